@@ -1,0 +1,10 @@
+// c2v messages formed by the check-node array, check alignment, STG_C2V_CHK after issue
+interface cbp_c2v_if;
+  import cbp_pkg::*;
+
+  cbp_cmd_t                               cmd;
+  logic [SLOTS-1:0][ZMAX-1:0][MSG_W-1:0]  c2v;
+
+  modport cn(output cmd, output c2v);
+  modport msg(input cmd, input c2v);
+endinterface

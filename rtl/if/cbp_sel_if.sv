@@ -1,0 +1,58 @@
+// Decode events from the controller to the relay and solution selector
+interface cbp_sel_if;
+  import cbp_pkg::*;
+
+  logic                  start;
+  logic                  direct;
+  cbp_job_t              job;
+  logic [AGE_W-1:0]      age;
+
+  logic                  cand_valid;
+  logic [ITER_W-1:0]     cand_iter;
+  logic                  cand_parity;
+  logic [UNSAT_W-1:0]    cand_unsat;
+
+  logic                  stop;
+  logic                  stop_parity;
+  logic                  stop_cut_off;
+  logic [LEGCNT_W-1:0]   stop_legs;
+  logic [ITER_W-1:0]     stop_iterations;
+
+  logic                  busy;
+  logic                  handoff;
+
+  modport ctrl(
+      output start,
+      output direct,
+      output job,
+      output age,
+      output cand_valid,
+      output cand_iter,
+      output cand_parity,
+      output cand_unsat,
+      output stop,
+      output stop_parity,
+      output stop_cut_off,
+      output stop_legs,
+      output stop_iterations,
+      input busy,
+      input handoff
+  );
+  modport sel(
+      input start,
+      input direct,
+      input job,
+      input age,
+      input cand_valid,
+      input cand_iter,
+      input cand_parity,
+      input cand_unsat,
+      input stop,
+      input stop_parity,
+      input stop_cut_off,
+      input stop_legs,
+      input stop_iterations,
+      output busy,
+      output handoff
+  );
+endinterface

@@ -1,0 +1,11 @@
+// Totals and hard decisions for the check-node pass, variable alignment, STG_VAR after issue
+interface cbp_var_if;
+  import cbp_pkg::*;
+
+  cbp_cmd_t                                cmd;
+  logic [SLOTS-1:0][ZMAX-1:0][POST_W-1:0]  total;
+  logic [SLOTS-1:0][ZMAX-1:0]              hd;
+
+  modport vn(output cmd, output total, output hd);
+  modport msg(input cmd, input total, input hd);
+endinterface
