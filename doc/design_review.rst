@@ -1,0 +1,181 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written, by reviewers who had only the requirements and
+the plan. Each finding below was worked through as a concrete case and fixed in the plan or in
+the specification. The last column names the test or run that covers it. Where that test does
+not exist yet, the entry says so. The test names are the case definitions in
+``dv/tests/cases/`` and the unit testbenches in ``dv/unit/``.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-1
+     - The tracker holds ``tready`` low in the middle of a correction. Decode A finishes with its
+       result stuck in the selector, B starts because one selector buffer is free, and B's
+       winners overwrite A's result.
+     - serious
+     - A decode starts only after the previous result has been handed to the egress.
+     - ``dr1_tracker_stall``
+   * - DR-2
+     - The export takes 216 beats, but the next decode rewrites ``M`` a few cycles after the
+       stop, so A's export carries B's values under A's sequence number.
+     - serious
+     - ``M`` is copied into an export buffer at the stop. A decode whose export finds the
+       buffer busy is skipped, flagged and counted.
+     - not yet written (slow export consumer with back-to-back decodes)
+   * - DR-3
+     - The last leg's final hard decision was never checked, and the tail after the last
+       iteration was missing from the reserve, giving a last beat at about 1,175 cycles.
+     - serious
+     - An iteration is a variable-node pass followed by the check-node pass that checks it.
+       RESERVE covers the drain, the winner copy, the handoff and two corrections.
+     - ``deadline_never_converges``; the minimal-build ``ITER_FIRST = 1`` case and the
+       all-stall bound case are not yet written
+   * - DR-4
+     - After a converged leg the restart's check-node pass re-checks the same hard decisions
+       and counts them as a second solution.
+     - serious
+     - The check-node pass after a restart builds row states only and yields no candidate.
+     - not yet written (``SOLUTIONS`` of 2 and 3 on syndromes with several solutions)
+   * - DR-5
+     - An ordering of one to three beats starts its variable-node pass before the row states
+       are written.
+     - serious
+     - A variable-node beat issues only when its rows are ready, and the wait is part of the
+       pass-length formula.
+     - ``dr5_one_row``, ``dr5_three_beats``
+   * - DR-6
+     - With ``Z = 63`` and ``s = 5`` a plain 64-lane rotator feeds lane 58 from idle lane 63,
+       and the return amount ``Z − s`` is ``Z`` when ``s = 0``.
+     - serious
+     - Every rotator rotates modulo ``Z`` over the low ``Z`` lanes and returns by
+       ``(Z − s) mod Z``.
+     - ``dv/unit/rotator``, ``dr6_z63``, ``dr6_z17``
+   * - DR-7
+     - A swap accepted while a syndrome is mid-packet left the inactive bank open to the loader.
+       A swap in the cycle of a last beat had no defined bank.
+     - serious
+     - A swap takes effect in the cycle it is written and is refused during a load. A
+       syndrome whose last beat shares that cycle binds to the old bank.
+     - not yet written (swap mid-packet, at a last beat, with a syndrome queued, during a load)
+   * - DR-8
+     - Rows of weights 24, 24, 24, 8 and eight rows of weight 2 cannot be packed into 12 beats
+       with contiguous rows, two rows per beat.
+     - serious
+     - Rows may be split into pieces in any beats. Row states are flops merged by read, merge
+       and write back.
+     - ``dr8_irregular``
+   * - DR-9
+     - Row-state RAM banks needed a read and a write in one cycle once the variable-node pass
+       overlaps the check-node drain, adding up to 5 cycles and breaking the pass-length
+       formula.
+     - serious
+     - Row states are flops with two merge ports and two read ports.
+     - every top-level case compares every pass start with the formula
+   * - DR-10
+     - The egress and the export read the column map after the decode, and a reload of the
+       slot rewrote it in the middle of a correction.
+     - serious
+     - Winners and the export buffer are written in natural column order at copy time.
+     - not yet written (reload of the old bank's slot while its correction and export leave)
+   * - DR-11
+     - A dropped variable-node pass keeps finalizing columns after the next initialization
+       sweep and overwrites the fresh totals.
+     - serious
+     - Slot commands carry an epoch that changes at every decode start, restart and stop, and
+       stale writes are suppressed.
+     - ``dr11_stop_then_queued``; the restart half is not yet written
+   * - DR-12
+     - A restart after a converged leg was charged as one 56-cycle iteration but also ran a
+       variable-node pass, about 70 cycles in all.
+     - serious
+     - The restart is the drain, one initialization sweep and one check-node pass, at most
+       56 cycles from its decision.
+     - not yet written (restart at the edge of the cut-off with every beat stalled)
+   * - DR-13
+     - Arrival stamps compared modulo 2^16 make a syndrome that waited behind a stalled
+       tracker for 2^15 cycles look fresh.
+     - minor
+     - Every syndrome carries a saturating age.
+     - not yet written (tracker stalled for more than 65,536 cycles)
+   * - DR-14
+     - A queued all-zero or rejected syndrome shortened the decode in flight although it needs
+       no decode time.
+     - minor
+     - The queue share applies only to a queued syndrome that will be decoded.
+     - not yet written (never-converging decode with an all-zero syndrome queued)
+   * - DR-15
+     - The storage table left out the column sums and the export buffer.
+     - minor
+     - Both added.
+     - none needed
+
+Second review
+-------------
+
+A second reading of the plan and the requirements found six more cases. Each was settled in the
+specification before the affected RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - DR-16
+     - A configuration image whose first beat is accepted in the same cycle as a swap write.
+       Either the loader targets the bank that just became active, or the hold-off comes one
+       beat too late and a decode runs on a half-replaced table.
+     - serious
+     - A first configuration beat accepted in the swap cycle counts as a load in progress, so
+       the swap is refused and flagged.
+     - not yet written (swap and first config beat in one cycle)
+   * - DR-17
+     - ALPHA, the iteration caps, LEGS, SOLUTIONS and BUDGET written in the middle of a decode
+       have no defined point of effect, so rows of one pass can be scaled differently and a
+       cap can be missed.
+     - serious
+     - Every syndrome captures all decode settings in the cycle of its last beat, together
+       with its bank, and keeps that copy until its handoff.
+     - not yet written (settings written during a decode)
+   * - DR-18
+     - A block column without blocks is never finalized, so the second posterior copy keeps
+       hard decisions of an earlier decode that used the column.
+     - serious
+     - The initialization sweep writes ``Λ`` into both posterior copies, and every ``W(t)``
+       includes the constant share of such columns.
+     - ``empty_column``
+   * - DR-19
+     - RESERVE took credit for a 12-beat gap before the next syndrome, but a one-beat packet
+       can follow at once and still needs its correction, 9 cycles late.
+     - serious
+     - RESERVE covers both 25-beat corrections in full with the next syndrome arriving one
+       cycle later (64 cycles).
+     - model self-test of the bound; top-level case not yet written
+   * - DR-20
+     - The late flag can become true while the status beat already waits under backpressure,
+       and AXI4-Stream forbids changing it then.
+     - minor
+     - LATE and CYCLES are sampled when the status beat is first offered and held. The LATE
+       counter uses the age at acceptance.
+     - every top-level case checks CYCLES and LATE against the measured age
+   * - DR-21
+     - The posterior export of an all-zero syndrome, which runs no initialization, would carry
+       an older decode's posteriors under its sequence number.
+     - minor
+     - All-zero and rejected syndromes send no export. A decode cut off before its opening pass
+       exports ``M(0) = Λ``.
+     - not yet written (export sequence numbers with all-zero syndromes interleaved)
