@@ -1,6 +1,9 @@
 // Shared widths, fields, encodings and timing constants of calamander-bp
 package cbp_pkg;
 
+  // Not every build uses every shared constant.
+  // verilator lint_off UNUSEDPARAM
+
   // Code geometry
   localparam int unsigned ZMAX = 64;
   localparam int unsigned MB_MAX = 12;
@@ -333,5 +336,7 @@ package cbp_pkg;
   function automatic logic [AGE_W-1:0] age_inc(input logic [AGE_W-1:0] age);
     return (&age) ? age : age + 1'b1;
   endfunction
+
+  // verilator lint_on UNUSEDPARAM
 
 endpackage

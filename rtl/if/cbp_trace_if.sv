@@ -2,6 +2,8 @@
 interface cbp_trace_if;
   import cbp_pkg::*;
 
+  // Only the testbench monitors read these, through the trace_bus instance in cbp_top.
+  // verilator lint_off UNUSEDSIGNAL
   logic [SLOTS-1:0]                       fin_valid;
   logic [SLOTS-1:0][COL_W-1:0]            fin_col;
   logic [ITER_W-1:0]                      fin_iter;
@@ -14,6 +16,7 @@ interface cbp_trace_if;
   logic                                   pass_kind;
   logic [ITER_W-1:0]                      pass_iter;
   logic                                   dec_stop;
+  // verilator lint_on UNUSEDSIGNAL
 
   modport vn(
       output fin_valid,
