@@ -273,7 +273,8 @@ Syndrome stream
 
 A syndrome is a packet of 12 beats. Beat ``r`` carries block row ``r``: bit ``i`` of ``tdata`` is
 the syndrome bit of check ``r·Z + i``. ``tuser[15:0]`` is the sequence number and ``tuser[16]`` the
-slot (0 = X, 1 = Z). ``tlast`` marks the last beat.
+slot (0 = X, 1 = Z). ``tlast`` marks the last beat. The sequence number and slot of a packet are
+those of its first beat.
 
 The syndrome is bound, in the cycle its last beat is accepted, to the bank active in that cycle
 and to the slot from its first beat's ``tuser``. A swap written in the same cycle takes effect
@@ -395,7 +396,7 @@ The export buffer is copied in cycle ``e + 8`` of a decode that stops at ``e`` (
 beat of the previous export has not been accepted by cycle ``e + 7``, the copy is skipped, the
 decode's status beat has EXPORT_SKIPPED set and ``CNT_EXPORT_SKIP`` counts it. Otherwise the
 first export beat is offered in cycle ``e + 16``. The export never delays a decode or a
-correction. In the minimal build ``m_post_tvalid`` stays low.
+correction. In the minimal build ``m_post_tvalid`` stays low and EXPORT_SKIPPED is 0.
 
 
 Configuration image
@@ -526,7 +527,8 @@ failing code, or 0.
      - EMPTY
      - never loaded since reset
 
-A load ends at the first beat with ``tlast``. When FRAME fails because ``tlast`` came early, the
+The target slot is bit 16 of beat 0, also when the image fails FRAME. A load ends at the first
+beat with ``tlast``. When FRAME fails because ``tlast`` came early, the
 checks that need the missing beats are not evaluated and the code is FRAME. Beats after beat 988
 up to ``tlast`` are accepted and dropped. The slot's code is LOADING and its valid bit is clear
 from the first beat of the load until the code is final, at most 8 cycles after ``tlast``.
@@ -612,19 +614,24 @@ to the earlier candidate.
 
 Legs. Legs are numbered from 0. Leg ``l`` uses strength vector ``l``. Leg 0 is capped at
 ``ITER_FIRST`` iterations and every later leg at ``ITER_NEXT``. An iteration belongs to the leg
-whose strengths its variable-node pass uses for ``μ(t)``. A leg ends after the check of its last
-iteration at its cap, or when a candidate of the leg is converged.
+whose strengths its variable-node pass uses for ``μ(t)``, and ``hd(0)`` is a candidate of leg 0. A
+leg ends after the check of its last iteration at its cap, or when a candidate of the leg is
+converged. No variable-node pass follows the check of the last iteration of the last leg.
 
 * Switch at a cap. When iteration ``t`` is the cap of leg ``l`` and ``l + 1 < LEGS``, its
   finalize uses the strengths of leg ``l + 1`` and ``T(t+1) = μ(t+1)``. Check-node pass ``t + 1``
   treats every stored c2v as zero and serves both as the check of ``hd(t)`` (a candidate of leg
-  ``l``) and as the opening pass of leg ``l + 1``. This costs no extra cycle.
+  ``l``) and as the opening pass of leg ``l + 1``. This costs no extra cycle. If that candidate
+  is converged, the decode stops when SOLUTIONS is reached and otherwise goes on with leg
+  ``l + 1``, with no restart.
 * Restart after convergence. When a candidate of leg ``l`` (other than at its cap) is
   converged, fewer than SOLUTIONS converged candidates have been found, ``l + 1 < LEGS`` and the
   deadline allows a restart, the variable-node pass in flight is dropped. The restart sets, for
   every qubit, ``M`` to the converged candidate's ``M``,
   ``μ = T = sat9(Λ + (((g′ − 4)·(M − Λ)) >>> 4))`` with ``g′`` of leg ``l + 1``, counts every c2v
-  as zero, and runs one check-node pass that yields no candidate. It counts as one iteration.
+  as zero, and runs one check-node pass that yields no candidate. It counts as one iteration
+  in ITERATIONS but not against the cap of leg ``l + 1``, whose cap counts its variable-node
+  passes.
 
 Stop. The decode stops after a check when:
 
@@ -718,8 +725,9 @@ own captured BUDGET. A queued syndrome that needs decoding (not all zero, not re
 ``C_q = BUDGET_q − RESERVE − QUEUE_SHARE_q`` of its own age.
 
 The controller decides in these cycles, with the decode's age ``x`` and, if such a syndrome is
-queued in that cycle, its age ``q``. A syndrome is queued in cycle ``y`` when its last beat was
-accepted before ``y`` and its decode has not started by ``y``.
+queued in that cycle, its age ``q``. For a decision in cycle ``y`` a syndrome counts as queued
+when its last beat was accepted in cycle ``y − 2`` or earlier and its decode has not started by
+``y``. A syndrome accepted in ``y − 1`` is first seen by the next decision.
 
 .. list-table::
    :header-rows: 1
@@ -737,7 +745,8 @@ accepted before ``y`` and its decode has not started by ``y``.
      - ``e + 7``
      - ``x + 56 ≤ C`` and ``q + 56 ≤ C_q``
 
-A denied step stops the decode, which counts in ``CNT_CUTOFF``. An iteration is decided at
+A denied step stops the decode, which counts in ``CNT_CUTOFF``, also when the check that
+follows the denial is converged. An iteration is decided at
 ``v_1`` before the check of the previous pass is known, and a convergence found at ``e + 7``
 stops the decode all the same. A step that was allowed is never cut short.
 
