@@ -14,6 +14,76 @@ module cbp_ram_1r1w #(
     input  logic [ WIDTH-1:0] wdata
 );
 
+`ifdef SYNTHESIS
+
+  // Arrays up to this size stay in flops, larger ones go to the ASAP7 register-file macros
+  localparam int unsigned FLOP_BITS_MAX = 4096;
+
+  // Macro geometry by depth
+  localparam int unsigned MACRO_DEPTH = (DEPTH <= 32) ? 32 : 64;
+  localparam int unsigned MACRO_WIDTH = (DEPTH <= 32) ? 46 : 64;
+  localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
+  localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam int unsigned PADDED_W = COLUMNS * MACRO_WIDTH;
+
+  if (DEPTH * WIDTH <= FLOP_BITS_MAX) begin : g_flops
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (re) begin
+        rdata <= mem[raddr];
+      end
+      if (we) begin
+        mem[waddr] <= wdata;
+      end
+    end
+  end else if (DEPTH <= 64) begin : g_macro
+    logic [    PADDED_W-1:0] wdata_padded;
+    // The padding bits of the last macro column are never read
+    // verilator lint_off UNUSEDSIGNAL
+    logic [    PADDED_W-1:0] rdata_padded;
+    // verilator lint_on UNUSEDSIGNAL
+    logic [MACRO_ADDR_W-1:0] macro_raddr;
+    logic [MACRO_ADDR_W-1:0] macro_waddr;
+
+    assign wdata_padded = PADDED_W'(wdata);
+    assign macro_raddr  = MACRO_ADDR_W'(raddr);
+    assign macro_waddr  = MACRO_ADDR_W'(waddr);
+    assign rdata        = rdata_padded[WIDTH-1:0];
+
+    for (genvar c = 0; c < COLUMNS; c++) begin : g_column
+      if (DEPTH <= 32) begin : g_32x46
+        fakeregfile_32x46 u_macro (
+            .rclk(clk),
+            .ren_in(re),
+            .raddr_in(macro_raddr),
+            .rdata_out(rdata_padded[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wclk(clk),
+            .wen_in(we),
+            .waddr_in(macro_waddr),
+            .wdata_in(wdata_padded[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wmask_in({MACRO_WIDTH{1'b1}})
+        );
+      end else begin : g_64x64
+        fakeregfile_64x64 u_macro (
+            .rclk(clk),
+            .ren_in(re),
+            .raddr_in(macro_raddr),
+            .rdata_out(rdata_padded[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wclk(clk),
+            .wen_in(we),
+            .waddr_in(macro_waddr),
+            .wdata_in(wdata_padded[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wmask_in({MACRO_WIDTH{1'b1}})
+        );
+      end
+    end
+  end else begin : g_unsupported
+    $error("cbp_ram_1r1w: no macro mapping for DEPTH %0d WIDTH %0d", DEPTH, WIDTH);
+  end
+
+`else
+
   logic [WIDTH-1:0] mem[DEPTH];
 
   always_ff @(posedge clk) begin
@@ -24,5 +94,7 @@ module cbp_ram_1r1w #(
       mem[waddr] <= wdata;
     end
   end
+
+`endif
 
 endmodule

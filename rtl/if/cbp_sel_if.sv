@@ -4,7 +4,10 @@ interface cbp_sel_if;
 
   logic                  start;
   logic                  direct;
+  // The selector uses only the job fields it reports.
+  // verilator lint_off UNUSEDSIGNAL
   cbp_job_t              job;
+  // verilator lint_on UNUSEDSIGNAL
   logic [AGE_W-1:0]      age;
 
   logic                  cand_valid;
@@ -18,7 +21,10 @@ interface cbp_sel_if;
   logic [LEGCNT_W-1:0]   stop_legs;
   logic [ITER_W-1:0]     stop_iterations;
 
+  // Status for the checkers; the controller tracks its own handoff.
+  // verilator lint_off UNUSEDSIGNAL
   logic                  busy;
+  // verilator lint_on UNUSEDSIGNAL
   logic                  handoff;
 
   modport ctrl(

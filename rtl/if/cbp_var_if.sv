@@ -2,7 +2,10 @@
 interface cbp_var_if;
   import cbp_pkg::*;
 
+  // The message store delays its own command copy; this one is kept for the checkers.
+  // verilator lint_off UNUSEDSIGNAL
   cbp_cmd_t                                cmd;
+  // verilator lint_on UNUSEDSIGNAL
   logic [SLOTS-1:0][ZMAX-1:0][POST_W-1:0]  total;
   logic [SLOTS-1:0][ZMAX-1:0]              hd;
 

@@ -1,0 +1,35 @@
+# calamander-bp: lint, test and elaboration of the default and the minimal build
+
+BUILDS ?= default minimal
+JOBS ?= $(shell nproc)
+
+PARAMS_default := -GRELAY=1 -GPOSTERIOR_EXPORT=1
+PARAMS_minimal := -GRELAY=0 -GPOSTERIOR_EXPORT=0
+SLANG_PARAMS_default := -G RELAY=1 -G POSTERIOR_EXPORT=1
+SLANG_PARAMS_minimal := -G RELAY=0 -G POSTERIOR_EXPORT=0
+
+RTL_FILES := -f rtl/cbp.f -f rtl/cbp_chk.f
+
+.PHONY: all lint test elab clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+all: lint test elab
+
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	verilator --lint-only -Wall $(PARAMS_$*) $(RTL_FILES) --top-module cbp_top
+	verilator --lint-only -Wall --timing --timescale 1ns/1ps $(PARAMS_$*) $(RTL_FILES) \
+	  -f dv/tb/files.f --top-module tb_top
+	slang -Werror $(SLANG_PARAMS_$*) $(RTL_FILES) --top cbp_top
+
+test:
+	python3 dv/run_tests.py --builds "$(BUILDS)" -j $(JOBS)
+
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	mkdir -p build/elab
+	syn/elab.sh $* build/elab/$*.log
+
+clean:
+	rm -rf build

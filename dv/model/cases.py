@@ -1,0 +1,388 @@
+"""Case generator: expands the definitions in dv/tests/cases/ into case folders for the testbench.
+
+Usage: python3 -m dv.model.cases --out build/cases [--only NAME] [--build default|minimal]
+"""
+
+import argparse
+import json
+import math
+import sys
+from pathlib import Path
+
+import numpy as np
+
+from . import cbp_model as cm
+from . import codes, tables
+
+CASE_DIR = Path(__file__).resolve().parents[1] / "tests" / "cases"
+BANK = 1  # loads go to bank 1, which the swap then makes active
+
+REG = {
+    "ID": 0x00, "CAPABILITY": 0x04, "CONTROL": 0x08, "STATUS": 0x0C, "ERROR": 0x10,
+    "LOAD_RESULT": 0x18, "SLOT_CODES": 0x1C, "BUDGET": 0x20, "QUEUE_SHARE": 0x24,
+    "ITER_FIRST": 0x28, "ITER_NEXT": 0x2C, "LEGS": 0x30, "SOLUTIONS": 0x34, "ALPHA": 0x38,
+    "TAG_STATUS": 0x3C, "CNT_SYNDROMES": 0x40, "CNT_CORRECTIONS": 0x44, "CNT_CONVERGED": 0x48,
+    "CNT_REJECTED": 0x4C, "CNT_SEQ_GAP": 0x50, "CNT_LATE": 0x54, "CNT_EXPORT_SKIP": 0x58,
+    "CNT_SWAP_REFUSED": 0x5C, "CNT_CUTOFF": 0x60, "CNT_ITERATIONS": 0x64,
+}
+SETTING_REGS = [("budget", "BUDGET"), ("queue_share", "QUEUE_SHARE"), ("iter_first", "ITER_FIRST"),
+                ("iter_next", "ITER_NEXT"), ("legs", "LEGS"), ("solutions", "SOLUTIONS"),
+                ("alpha", "ALPHA")]
+ID_VALUE = 0x43425031
+
+
+def capability(relay, export):
+    legs = 8 if relay else 1
+    return int(relay) | int(export) << 1 | legs << 4 | 64 << 8 | 24 << 16 | 12 << 24
+
+
+class Host:
+    def __init__(self):
+        self.lines = []
+
+    def write(self, reg, value):
+        self.lines.append(f"write {REG[reg]:02x} {value & 0xFFFFFFFF:x}")
+
+    def read(self, reg, value, mask=0xFFFFFFFF):
+        self.lines.append(f"read {REG[reg]:02x} {value & 0xFFFFFFFF:x} {mask & 0xFFFFFFFF:x}")
+
+    def cmd(self, text):
+        self.lines.append(text)
+
+    def text(self):
+        return "\n".join(self.lines) + "\n"
+
+
+# slot tables
+
+def make_priors(spec, rng):
+    priors = rng.integers(-128, 128, tables.QUBITS)  # idle qubits carry junk
+    if "p" in spec:
+        value = int(round(spec.get("scale", 2.0) * math.log((1 - spec["p"]) / spec["p"])))
+        base = np.full(tables.QUBITS, min(127, value))
+    else:
+        base = rng.integers(spec["low"], spec["high"] + 1, tables.QUBITS)
+    flip = rng.random(tables.QUBITS) < spec.get("negative", 0.0)
+    base = np.where(flip, -base, base)
+    return base, priors
+
+
+def build_slot_table(spec, slot, seed):
+    rng = np.random.default_rng(seed)
+    m0, m1, css = codes.get_code(spec["code"])
+    code = m1 if slot == 1 else m0
+    base, junk = make_priors(spec.get("prior", {"p": 0.01}), rng)
+    used = np.zeros(tables.QUBITS, bool).reshape(24, 64)
+    used[:code.nb, :code.z] = True
+    used = used.reshape(-1)
+    priors = np.where(used, base, junk)
+    for column, value in spec.get("column_priors", {}).items():
+        priors.reshape(24, 64)[int(column), :code.z] = value
+    strengths = rng.integers(0, 16, (tables.LEGS, tables.QUBITS))
+    strengths[0] = np.where(used, spec.get("g0", 5), strengths[0])
+    table = tables.make_table(code, priors, strengths, slot=slot, layout=spec.get("layout", "spread"),
+                              seed=seed)
+    return table, css
+
+
+def parity_matrix(table):
+    return table.code.matrix().astype(np.int64)
+
+
+# syndromes
+
+def junk_rows(rows, code, rng):
+    rows = list(rows)
+    for r in range(12):
+        idle = ((1 << 64) - 1) if r >= code.mb else ((1 << 64) - 1) ^ ((1 << code.z) - 1)
+        rows[r] |= int(rng.integers(0, 1 << 63)) * 2 & idle
+    return rows
+
+
+def draw_packets(defn, slot_tables, settings, relay, rng):
+    packets = []
+    notes = []
+    seq = defn.get("seq_start", 0x100)
+    for item in defn["syndromes"]:
+        for _ in range(item.get("count", 1)):
+            seq = (seq + item.get("seq_skip", 0)) & 0xFFFF
+            slot = item.get("slot", 0)
+            gap = item.get("gap", 0)
+            if "gap_max" in item:
+                gap = int(rng.integers(gap, item["gap_max"] + 1))
+            pkt = cm.Packet(seq, slot, gap, item.get("beats", 12), item.get("change", -1))
+            kind = item.get("type", "random")
+            # a packet to an unloaded slot borrows the rows of a loaded one
+            table = slot_tables.get(slot) or next(iter(slot_tables.values()))
+            if kind == "random":
+                pkt.rows, note = random_rows(item, table, settings, relay, rng)
+                notes.append(note)
+            elif kind == "zero":
+                pkt.rows = [0] * 12
+            elif kind == "ones":
+                pkt.rows = [int(rng.integers(0, 1 << 63)) for _ in range(12)]
+            if item.get("junk") and table is not None:
+                pkt.rows = junk_rows(pkt.rows, table.code, rng)
+            packets.append(pkt)
+            seq = (seq + 1) & 0xFFFF
+    return packets, [n for n in notes if n]
+
+
+def random_rows(item, table, settings, relay, rng):
+    code = table.code
+    h = parity_matrix(table)
+    want = item.get("want")
+    for _ in range(item.get("tries", 400)):
+        if "weight" in item:
+            err = np.zeros(code.n, dtype=np.int64)
+            err[rng.choice(code.n, item["weight"], replace=False)] = 1
+        else:
+            err = (rng.random(code.n) < item.get("p", 0.01)).astype(np.int64)
+        syn = h @ err % 2
+        if not want:
+            return cm.rows_from_vector(syn, code.z, code.mb), None
+        if not syn.any():
+            continue
+        core = cm.Core(table, relay)
+        probe = settings.stored(relay)
+        if want == "never":
+            probe.budget = 65535
+        res = core.decode(syn, probe, d0=0)
+        if want == "never" and not res.converged and res.iterations >= probe.iter_first:
+            return cm.rows_from_vector(syn, code.z, code.mb), "never converges"
+        if want == "restart" and res.converged and res.legs >= 2 and res.candidates > 1:
+            return cm.rows_from_vector(syn, code.z, code.mb), None
+        if want == "trapping" and not res.converged and res.sat_msg and res.sat_post:
+            flips = sum(1 for (t0, h0), (t1, h1) in zip(res.hd_trace, res.hd_trace[1:]) if (h0 != h1).any())
+            period2 = any((res.hd_trace[k][1] == res.hd_trace[k - 2][1]).all()
+                          and (res.hd_trace[k][1] != res.hd_trace[k - 1][1]).any()
+                          for k in range(2, len(res.hd_trace)))
+            if period2 and flips * 2 >= len(res.hd_trace):
+                return (cm.rows_from_vector(syn, code.z, code.mb),
+                        f"trapping: {res.sat_msg} saturated v2c, {res.sat_post} saturated posteriors, "
+                        f"{flips} hd changes in {len(res.hd_trace) - 1} passes")
+    raise RuntimeError(f"no syndrome found for {want}")
+
+
+# writing
+
+def fmt_packet(p):
+    rows = " ".join(f"{r:x}" for r in p.rows)
+    return f"{p.seq:x} {p.slot:x} {p.gap} {p.beats} {p.change} {rows}"
+
+
+def write_case(folder, defn, build):
+    relay = export = build == "default"
+    folder.mkdir(parents=True, exist_ok=True)
+    seed = defn.get("seed", 1)
+    rng = np.random.default_rng(seed)
+    settings = cm.Settings(**defn.get("settings", {}))
+    stored = settings.stored(relay)
+    traffic = {"cor_ready": "always", "post_ready": "always", "seed": seed, "max_cycles": 200000,
+               "check_bound": 0}
+    traffic.update(defn.get("traffic", {}))
+    exact = traffic["cor_ready"] == "always"
+    if not exact and stored.budget != 65535:
+        raise ValueError("random backpressure needs BUDGET 65535")
+
+    slot_tables = {}
+    for spec in defn["slots"]:
+        slot = spec["slot"]
+        table, _ = build_slot_table(spec, slot, seed * 16 + slot)
+        slot_tables[slot] = table
+        tables.write_image(folder / f"slot{slot}.txt", tables.build_image(table))
+
+    host = Host()
+    host.read("ID", ID_VALUE)
+    host.read("CAPABILITY", capability(relay, export))
+    script = defn.get("host", "standard")
+    if script == "table_checks":
+        table_check_script(host, folder, slot_tables[0])
+    setup_script(host, settings, stored, slot_tables)
+
+    packets, notes = draw_packets(defn, slot_tables, settings, relay, rng)
+    pre = []
+    if script == "reset":
+        cut = defn["reset_after_packets"]
+        pre, packets = packets[:cut], packets[cut:]
+        host.cmd("start")
+        host.cmd(f"idle {defn['reset_idle']}")
+        host.cmd(f"reset {defn.get('reset_cycles', 4)}")
+        host.read("ID", ID_VALUE)
+        host.read("STATUS", 0, 0xF1F)
+        host.read("SLOT_CODES", 0xFFFF)
+        host.read("BUDGET", 1150)
+        setup_script(host, settings, stored, slot_tables)
+    else:
+        host.cmd("start")
+    host.cmd("wait_done")
+
+    system = cm.System({(BANK, s): t for s, t in slot_tables.items()}, BANK, settings, relay, export)
+    outcomes = system.run(packets)
+    pre_outcomes = cm.System({(BANK, s): t for s, t in slot_tables.items()}, BANK, settings, relay,
+                             export).run(pre) if pre else []
+
+    for out in outcomes:
+        if not exact:
+            out.mask &= ~cm.TIMING_MASK & ~(1 << cm.ST_EXPORT_SKIPPED)
+        if out.decode is not None and not exact and out.decode.max_age_margin < 20000:
+            raise ValueError("a deadline decision is close under random backpressure")
+        if traffic["check_bound"] and exact and out.last_beat_age > stored.budget:
+            raise ValueError(f"model misses the bound for {out.seq:x}")
+    final_reads(host, outcomes, stored, exact, export)
+
+    (folder / "host.txt").write_text(host.text())
+    (folder / "syndromes.txt").write_text("".join(fmt_packet(p) + "\n" for p in pre + packets))
+    keys = dict(traffic)
+    keys["exact_d0"] = int(exact)
+    # without exact timing the export skips are not predictable, so every export line is optional
+    # and expected exactly when its status beat has EXPORT_SKIPPED clear
+    keys["export_exact"] = int(exact)
+    (folder / "settings.txt").write_text("".join(f"{k} {v}\n" for k, v in keys.items()))
+    with open(folder / "expected.txt", "w") as f:
+        for out in outcomes:
+            cols = " ".join(f"{c:x}" for c in out.columns)
+            f.write(f"{out.seq:x} {out.status:x} {out.mask:x} {cols}\n")
+    with open(folder / "export.txt", "w") as f:
+        for out in outcomes:
+            if out.export is not None:
+                f.write(f"{out.seq:x} " + " ".join(f"{b:x}" for b in out.export) + "\n")
+    with open(folder / "hd.txt", "w") as f, open(folder / "passes.txt", "w") as g:
+        for out in pre_outcomes + outcomes:
+            if out.decode is None:
+                continue
+            code = slot_tables[packets_slot(out, pre + packets)].code
+            for t, hd in out.decode.hd_trace:
+                cols = " ".join(f"{c:x}" for c in cm.column_words(hd, code.z, code.nb))
+                f.write(f"{out.seq:x} {t:x} {cols}\n")
+            for kind, t, offset in out.decode.passes:
+                g.write(f"{out.seq:x} {kind} {t:x} {offset}\n")
+    with open(folder / "decodes.txt", "w") as f:
+        if exact:
+            for out in outcomes:
+                if script != "reset":
+                    f.write(f"{out.seq:x} {out.d0:x}\n")
+    summary = summarize(defn, outcomes, notes)
+    (folder / "summary.txt").write_text(summary)
+    return summary
+
+
+def packets_slot(out, packets):
+    for p in packets:
+        if p.seq == out.seq:
+            return p.slot
+    raise KeyError(out.seq)
+
+
+def setup_script(host, settings, stored, slot_tables):
+    for key, reg in SETTING_REGS:
+        host.write(reg, getattr(settings, key))
+        host.read(reg, getattr(stored, key))
+    for slot in sorted(slot_tables):
+        host.cmd(f"load slot{slot}.txt")
+        host.cmd("wait_load")
+        host.read("LOAD_RESULT", 1 << 8 | BANK << 5 | slot << 4 | tables.OK, 0x13F)
+    codes_expected = 0xFFFF
+    for slot in slot_tables:
+        shift = 4 * (2 * BANK + slot)
+        codes_expected &= ~(0xF << shift)
+    host.read("SLOT_CODES", codes_expected, 0xFF00 | 0xFF)
+    host.write("CONTROL", 1)
+    valid = sum(1 << (8 + 2 * BANK + s) for s in slot_tables)
+    host.read("STATUS", BANK | valid, 0xF1F)
+
+
+def table_check_script(host, folder, table):
+    images = dict(tables.failing_images(table))
+    images.update(tables.order_failure_images())
+    for name, (beats, code) in images.items():
+        tables.write_image(folder / f"bad_{name}.txt", beats)
+        host.cmd(f"load bad_{name}.txt")
+        host.cmd("wait_load")
+        slot = (beats[0] >> 16) & 1
+        if code == tables.FRAME:
+            host.read("LOAD_RESULT", 1 << 8 | BANK << 5 | code, 0x12F)
+        else:
+            host.read("LOAD_RESULT", 1 << 8 | BANK << 5 | slot << 4 | code, 0x13F)
+            shift = 4 * (2 * BANK + slot)
+            host.read("SLOT_CODES", code << shift, 0xF << shift)
+        host.read("ERROR", 1 << 1, 1 << 1)
+        host.read("STATUS", 0, 1 << (8 + 2 * BANK + slot))
+    host.write("ERROR", 1 << 1)
+    host.read("ERROR", 0, 1 << 1)
+
+
+def final_reads(host, outcomes, stored, exact, export):
+    decoded = [o for o in outcomes if o.decode is not None]
+    host.read("CNT_SYNDROMES", len(outcomes))
+    host.read("CNT_CORRECTIONS", len(outcomes))
+    host.read("CNT_CONVERGED", sum(1 for o in outcomes if o.status >> cm.ST_CONVERGED & 1))
+    host.read("CNT_REJECTED", sum(1 for o in outcomes if o.rejected))
+    host.read("CNT_SEQ_GAP", sum(1 for o in outcomes if o.seq_gap))
+    host.read("CNT_ITERATIONS", sum(o.decode.iterations for o in decoded))
+    error = (int(any(o.rejected for o in outcomes)) << 2 | int(any(o.seq_gap for o in outcomes)) << 3)
+    mask = 1 << 2 | 1 << 3 | 1
+    if exact:
+        late = sum(1 for o in outcomes if o.late)
+        skipped = sum(1 for o in outcomes if o.export_skipped)
+        host.read("CNT_LATE", late)
+        host.read("CNT_EXPORT_SKIP", skipped)
+        error |= int(late > 0) << 4 | int(skipped > 0) << 5
+        mask |= 1 << 4 | 1 << 5
+        if not any(o.decode.cutoff_unclear for o in decoded):
+            host.read("CNT_CUTOFF", sum(1 for o in decoded if o.decode.cutoff))
+    host.read("ERROR", error, mask)
+    rejected = [o for o in outcomes if o.rejected]
+    if rejected:
+        host.read("TAG_STATUS", rejected[-1].rejected, 7)
+
+
+def summarize(defn, outcomes, notes):
+    decoded = [o for o in outcomes if o.decode is not None]
+    conv = [o for o in decoded if o.decode.converged]
+    lines = [f"syndromes {len(outcomes)}", f"decoded {len(decoded)}", f"converged {len(conv)}",
+             f"rejected {sum(1 for o in outcomes if o.rejected)}",
+             f"all_zero {sum(1 for o in outcomes if o.all_zero)}",
+             f"cutoff {sum(1 for o in decoded if o.decode.cutoff)}",
+             f"export_skipped {sum(1 for o in outcomes if o.export_skipped)}",
+             f"max_last_beat_age {max((o.last_beat_age for o in outcomes), default=0)}",
+             f"sat_msg {sum(o.decode.sat_msg for o in decoded)}",
+             f"sat_post {sum(o.decode.sat_post for o in decoded)}"]
+    if conv:
+        lat = sorted(o.handoff + cm.COR_BEATS - o.arrival for o in conv)
+        lines.append(f"median_converged_latency {lat[len(lat) // 2]}")
+    lines += notes
+    return "\n".join(lines) + "\n"
+
+
+def load_definitions():
+    defs = {}
+    for path in sorted(CASE_DIR.glob("*.json")):
+        defs[path.stem] = json.loads(path.read_text())
+    return defs
+
+
+def main(argv=None):
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--only")
+    parser.add_argument("--build", default="default", choices=["default", "minimal"])
+    args = parser.parse_args(argv)
+    defs = load_definitions()
+    if args.only:
+        if args.only not in defs:
+            sys.exit(f"no case definition {args.only}")
+        defs = {args.only: defs[args.only]}
+    written = 0
+    for name, defn in defs.items():
+        if args.build not in defn.get("builds", ["default"]):
+            continue
+        summary = write_case(Path(args.out) / name, defn, args.build)
+        print(f"{name}: " + ", ".join(summary.strip().splitlines()))
+        written += 1
+    if not written:
+        sys.exit("no case written")
+
+
+if __name__ == "__main__":
+    main()

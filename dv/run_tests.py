@@ -1,0 +1,225 @@
+#!/usr/bin/env python3
+"""Test runner of make test: model unit tests, unit testbenches, then every case on every build."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import signal
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+BUILD = ROOT / "build"
+UNITS = ["rotator", "cn_array"]
+BUILD_PARAMS = {
+    "default": ["-GRELAY=1", "-GPOSTERIOR_EXPORT=1"],
+    "minimal": ["-GRELAY=0", "-GPOSTERIOR_EXPORT=0"],
+}
+VERILATOR = [
+    "verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
+    "--x-assign", "unique", "--x-initial", "unique", "--timescale", "1ns/1ps",
+    "-CFLAGS", "-O2",
+]
+BUILD_TIMEOUT = 900
+GENERATE_TIMEOUT = 900
+CASE_TIMEOUT = 600
+
+
+class Result:
+    def __init__(self, name, passed, detail):
+        self.name = name
+        self.passed = passed
+        self.detail = detail
+
+    def line(self):
+        return f"{self.name}: {'PASS' if self.passed else 'FAIL'} {self.detail}".rstrip()
+
+
+def run(command, log, timeout, cwd=ROOT):
+    """Runs a command with its output in a log file and returns (exit code, output)."""
+    log.parent.mkdir(parents=True, exist_ok=True)
+    try:
+        process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE,
+                                   stderr=subprocess.STDOUT, text=True, errors="replace",
+                                   start_new_session=True)
+    except FileNotFoundError as missing:
+        log.write_text(f"cannot run: {missing}\n")
+        return -2, f"cannot run: {missing}\n"
+    try:
+        output, _ = process.communicate(timeout=timeout)
+        code = process.returncode
+    except subprocess.TimeoutExpired:
+        # The compilers run in children of the command, so the whole group is stopped
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
+        code, output = -1, (output or "") + f"\ntimed out after {timeout} s\n"
+    log.write_text(output)
+    return code, output
+
+
+def last_error(output):
+    lines = [line for line in output.splitlines() if re.search(r"error|fail|fatal|timed out|cannot",
+                                                              line, re.IGNORECASE)]
+    return lines[-1].strip() if lines else "no message"
+
+
+def pytest_model():
+    log = BUILD / "tb" / "logs" / "pytest.log"
+    code, output = run([sys.executable, "-m", "pytest", "-q", "dv/model"], log, BUILD_TIMEOUT)
+    if code == 0:
+        summary = [line for line in output.splitlines() if " passed" in line]
+        return Result("pytest dv/model", True, summary[-1].strip("= ") if summary else "")
+    if code == 5:
+        return Result("pytest dv/model", False, "no tests collected")
+    return Result("pytest dv/model", False, f"exit {code}, see {log.relative_to(ROOT)}")
+
+
+def unit_test(unit, jobs):
+    name = f"unit/{unit}"
+    files = ROOT / "dv" / "unit" / unit / "files.f"
+    if not files.exists():
+        return Result(name, False, f"missing {files.relative_to(ROOT)}")
+    obj = BUILD / "tb" / "unit" / unit
+    obj.mkdir(parents=True, exist_ok=True)
+    log = BUILD / "tb" / "logs" / f"unit_{unit}_build.log"
+    code, output = run(VERILATOR + ["--build-jobs", str(jobs), "-Mdir", str(obj), "--top-module",
+                                    f"tb_{unit}", "-f", str(files.relative_to(ROOT))], log,
+                       BUILD_TIMEOUT)
+    if code != 0:
+        return Result(name, False, f"build failed: {last_error(output)}")
+    log = BUILD / "tb" / "logs" / f"unit_{unit}.log"
+    code, output = run([str(obj / f"Vtb_{unit}"), "+verilator+rand+reset+2", "+verilator+seed+1"],
+                       log, CASE_TIMEOUT)
+    passed = code == 0 and "PASS" in output and "FAIL" not in output
+    if passed:
+        pass_lines = [line for line in output.splitlines() if "PASS" in line]
+        return Result(name, True, pass_lines[-1].split("PASS", 1)[1].strip(" ,"))
+    return Result(name, False, f"exit {code}: {last_error(output)}")
+
+
+def build_tb(build, jobs):
+    obj = BUILD / "tb" / f"obj_{build}"
+    obj.mkdir(parents=True, exist_ok=True)
+    log = BUILD / "tb" / "logs" / f"tb_{build}_build.log"
+    code, output = run(VERILATOR + ["--build-jobs", str(jobs), "-Mdir", str(obj), "--top-module",
+                                    "tb_top"] + BUILD_PARAMS[build] +
+                       ["-f", "rtl/cbp.f", "-f", "rtl/cbp_chk.f", "-f", "dv/tb/files.f"], log,
+                       BUILD_TIMEOUT)
+    if code != 0:
+        return None, f"testbench build failed: {last_error(output)}"
+    return obj / "Vtb_top", ""
+
+
+def generate_cases(build):
+    out = BUILD / "cases" / build
+    log = BUILD / "tb" / "logs" / f"cases_{build}.log"
+    code, output = run([sys.executable, "-m", "dv.model.cases", "--out", str(out.relative_to(ROOT)),
+                        "--build", build], log, GENERATE_TIMEOUT)
+    if code != 0:
+        return None, f"case generation failed: exit {code}: {last_error(output)}"
+    cases = sorted(path for path in out.iterdir() if (path / "host.txt").exists())
+    if not cases:
+        return None, "case generation wrote no case"
+    return cases, ""
+
+
+def settings_seed(case):
+    try:
+        for line in (case / "settings.txt").read_text().splitlines():
+            fields = line.split()
+            if len(fields) == 2 and fields[0] == "seed":
+                return max(1, int(fields[1]))
+    except (OSError, ValueError):
+        pass
+    return 1
+
+
+def run_case(binary, build, case):
+    name = f"{build}/{case.name}"
+    log = BUILD / "tb" / "logs" / build / f"{case.name}.log"
+    code, output = run([str(binary), f"+case={case}", "+verilator+rand+reset+2",
+                        f"+verilator+seed+{settings_seed(case)}"], log, CASE_TIMEOUT)
+    results = [line for line in output.splitlines() if line.startswith(f"{case.name}: ")]
+    if code == 0 and results and results[-1].startswith(f"{case.name}: PASS"):
+        return Result(name, True, results[-1].split("PASS", 1)[1].strip())
+    if results and "FAIL" in results[-1]:
+        return Result(name, False, results[-1].split("FAIL", 1)[1].strip())
+    return Result(name, False, f"exit {code}: {last_error(output)}")
+
+
+def read_known():
+    known = {}
+    path = ROOT / "dv" / "known_failures.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith("#"):
+                fields = line.split(None, 1)
+                known[fields[0]] = fields[1] if len(fields) > 1 else ""
+    return known
+
+
+def known_reason(known, name):
+    if name in known:
+        return known[name]
+    short = name.split("/", 1)[-1]
+    return known.get(short)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--builds", default="default minimal")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    args = parser.parse_args()
+    builds = args.builds.split()
+    for build in builds:
+        if build not in BUILD_PARAMS:
+            parser.error(f"unknown build {build}")
+
+    results = []
+    build_jobs = max(1, args.jobs // (len(builds) + len(UNITS)))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        model = pool.submit(pytest_model)
+        units = [pool.submit(unit_test, unit, build_jobs) for unit in UNITS]
+        binaries = {build: pool.submit(build_tb, build, build_jobs) for build in builds}
+        generated = {build: pool.submit(generate_cases, build) for build in builds}
+
+        for future in [model] + units:
+            results.append(future.result())
+            print(results[-1].line(), flush=True)
+
+        runs = []
+        for build in builds:
+            binary, build_error = binaries[build].result()
+            cases, case_error = generated[build].result()
+            if binary is None or cases is None:
+                results.append(Result(f"{build}", False, build_error or case_error))
+                print(results[-1].line(), flush=True)
+                continue
+            runs += [pool.submit(run_case, binary, build, case) for case in cases]
+        for future in runs:
+            results.append(future.result())
+            print(results[-1].line(), flush=True)
+
+    known = read_known()
+    passed = sum(result.passed for result in results)
+    failed = len(results) - passed
+    unexpected = 0
+    for result in results:
+        reason = known_reason(known, result.name)
+        if not result.passed and reason is not None:
+            print(f"KNOWN {result.name}: {reason}")
+        elif not result.passed:
+            unexpected += 1
+        elif reason is not None:
+            print(f"KNOWN {result.name} passes now: {reason}")
+    if unexpected:
+        print(f"{unexpected} failures are not in dv/known_failures.txt")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if unexpected else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

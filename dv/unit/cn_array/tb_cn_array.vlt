@@ -1,0 +1,7 @@
+`verilator_config
+// The unit build reads the whole shared package but uses only some of its constants.
+lint_off -rule UNUSEDPARAM -file "*rtl/common/cbp_pkg.sv"
+// Interface members read by the other units (sweep, colmap, job, age) have no reader here.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*.sv"
+// Testbench ints index small arrays through their low bits only.
+lint_off -rule UNUSEDSIGNAL -file "*dv/unit/cn_array/tb_cn_array.sv"

@@ -1,0 +1,4 @@
+rtl/common/cbp_pkg.sv
+rtl/msg/cbp_rotator.sv
+dv/unit/rotator/tb_rotator.vlt
+dv/unit/rotator/tb_rotator.sv

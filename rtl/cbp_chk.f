@@ -1,0 +1,11 @@
+rtl/chk/cbp_cn_array_chk.sv
+rtl/chk/cbp_egress_chk.sv
+rtl/chk/cbp_ingress_chk.sv
+rtl/chk/cbp_msg_store_chk.sv
+rtl/chk/cbp_vn_array_chk.sv
+rtl/chk/cbp_vn_bank_chk.sv
+rtl/chk/cbp_cn_array_bind.sv
+rtl/chk/cbp_egress_bind.sv
+rtl/chk/cbp_ingress_bind.sv
+rtl/chk/cbp_msg_store_bind.sv
+rtl/chk/cbp_vn_array_bind.sv

@@ -1,0 +1,128 @@
+// Assertions on the bank manager: configuration stream, swap, bank protection, read latency
+module cbp_bank_mgr_chk
+  import cbp_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic              s_cfg_tvalid,
+    input logic              s_cfg_tready,
+    input logic [AXIS_W-1:0] s_cfg_tdata,
+    input logic              s_cfg_tlast,
+
+    input logic swap_req,
+    input logic swap_refused,
+    input logic active_bank,
+    input logic loading,
+    input logic first_accept,
+    input logic hold_off,
+    input logic load_done,
+
+    input logic ing_ref_valid,
+    input logic ing_ref_bank,
+    input logic ctrl_ref_valid,
+    input logic ctrl_ref_bank,
+
+    input logic       load_bank,
+    input logic       prior_we,
+    input logic       str_we,
+    input logic       sched_we,
+    input logic       commit,
+    input logic       builder_busy,
+    input logic [3:0] commit_code,
+
+    input logic                                         sched_req,
+    input cbp_beat_t                                    sched_beat,
+    input logic                                         rd_any,
+    input logic      [SLOTS-1:0][ZMAX-1:0][PRIOR_W-1:0] prior_data
+);
+
+  localparam logic [3:0] FINAL_MAX = 4'd8;
+
+  logic       reset_seen;
+  logic       tlast_seen;
+  logic [3:0] since_tlast;
+  logic [1:0] sched_req_delay;
+  logic [1:0] rd_delay;
+  logic       bank0_referenced;
+  logic       bank1_referenced;
+  logic       table_write;
+
+  always_ff @(posedge clk) begin
+    reset_seen <= !rst_n;
+    if (!rst_n) begin
+      tlast_seen      <= 1'b0;
+      since_tlast     <= '0;
+      sched_req_delay <= '0;
+      rd_delay        <= '0;
+    end else begin
+      sched_req_delay <= {sched_req_delay[0], sched_req};
+      rd_delay        <= {rd_delay[0], rd_any};
+      if (s_cfg_tvalid && s_cfg_tready && s_cfg_tlast) begin
+        tlast_seen  <= 1'b1;
+        since_tlast <= '0;
+      end else if (tlast_seen) begin
+        since_tlast <= since_tlast + 1'b1;
+      end
+      if (tlast_seen && !loading) tlast_seen <= 1'b0;
+    end
+  end
+
+  assign bank0_referenced = (ing_ref_valid && !ing_ref_bank) || (ctrl_ref_valid && !ctrl_ref_bank);
+  assign bank1_referenced = (ing_ref_valid && ing_ref_bank) || (ctrl_ref_valid && ctrl_ref_bank);
+  assign table_write = prior_we || str_we || sched_we || commit;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // Configuration stream
+  a_tready_low_in_reset :
+  assert property (!rst_n |-> !s_cfg_tready);
+  a_tready_after_reset :
+  assert property (rst_n && reset_seen && !hold_off |-> s_cfg_tready);
+  a_tready_hold_off :
+  assert property (disable iff (!rst_n) hold_off |-> !s_cfg_tready);
+  a_tvalid_held :
+  assert property (disable iff (!rst_n) s_cfg_tvalid && !s_cfg_tready |=> s_cfg_tvalid && $stable(
+      s_cfg_tdata
+  ) && $stable(
+      s_cfg_tlast
+  ));
+
+  // The code is final at most eight cycles after tlast, with tready low until then
+  a_final_in_time :
+  assert property (disable iff (!rst_n) tlast_seen |-> since_tlast < FINAL_MAX);
+  a_tready_low_finishing :
+  assert property (disable iff (!rst_n) tlast_seen && loading |-> !s_cfg_tready);
+  a_done_after_commit :
+  assert property (disable iff (!rst_n) commit |=> load_done && !loading);
+  a_builder_idle_at_ok :
+  assert property (disable iff (!rst_n) commit && commit_code == 4'(TBL_OK) |-> !builder_busy);
+
+  // Swap
+  a_no_swap_during_load :
+  assert property (disable iff (!rst_n) loading || first_accept |=> $stable(active_bank));
+  a_swap_only_on_request :
+  assert property (disable iff (!rst_n) !swap_req |=> $stable(active_bank));
+  a_swap_answered :
+  assert property (disable iff (!rst_n) swap_req |=> swap_refused != ($past(
+      active_bank
+  ) != active_bank));
+  a_refused_only_on_request :
+  assert property (disable iff (!rst_n) swap_refused |-> $past(swap_req));
+
+  // A referenced bank is never written
+  a_bank0_protected :
+  assert property (disable iff (!rst_n) table_write && !load_bank |-> !bank0_referenced);
+  a_bank1_protected :
+  assert property (disable iff (!rst_n) table_write && load_bank |-> !bank1_referenced);
+  a_load_into_inactive :
+  assert property (disable iff (!rst_n) table_write |-> load_bank != active_bank);
+
+  // Schedule descriptors change only two cycles after a request
+  a_sched_latency :
+  assert property (disable iff (!rst_n || reset_seen) !sched_req_delay[1] |-> $stable(sched_beat));
+  a_prior_latency :
+  assert property (disable iff (!rst_n || reset_seen) !rd_delay[1] |-> $stable(prior_data));
+
+endmodule

@@ -1,0 +1,305 @@
+// Bank manager: holds the two table banks, each with its own prior, strength and schedule RAMs,
+// and the per-slot valid bits, codes and column maps. The loader writes only into the inactive
+// bank and the decoder reads the bank its syndrome was bound to, so the two never share a RAM.
+// A swap flips the active bank at the edge after the request unless a load is in progress,
+// a load starts in the same cycle, or the inactive bank has no valid slot.
+module cbp_bank_mgr
+  import cbp_pkg::*;
+#(
+    parameter bit RELAY = 1'b1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic              s_cfg_tvalid,
+    output logic              s_cfg_tready,
+    input  logic [AXIS_W-1:0] s_cfg_tdata,
+    input  logic              s_cfg_tlast,
+
+    cbp_csr_if.mgr   csr,
+    cbp_tbl_if.mgr   tbl,
+    cbp_prior_if.mgr prior
+);
+
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned PRIOR_ADDR_W = 1 + WORD_W;
+  localparam int unsigned STR_ADDR_W = 1 + LEG_W + WORD_W;
+  localparam int unsigned SCHED_ADDR_W = 1 + BEAT_W;
+  localparam int unsigned PRIOR_WORD_W = ZMAX * PRIOR_W;
+  localparam int unsigned STR_WORD_W = ZMAX * STR_W;
+  localparam int unsigned BEAT_BITS = $bits(cbp_beat_t);
+  localparam logic [STR_W-1:0] STR_NEUTRAL = 4'd4;
+
+  logic active_bank;
+  logic hold_off;
+  logic [BANKS-1:0][1:0] slot_valid;
+  logic [BANKS-1:0][1:0][3:0] slot_code;
+
+  // Loader
+  logic first_accept;
+  logic loading;
+  logic load_bank;
+  logic load_slot;
+  logic commit;
+  logic [3:0] commit_code;
+  cbp_code_t staged_code;
+  cbp_colmap_t staged_colmap;
+  logic prior_we;
+  logic [BANK_W-1:0] prior_col_bank;
+  logic [PRIOR_ADDR_W-1:0] prior_addr;
+  logic [PRIOR_WORD_W-1:0] prior_wdata;
+  logic str_we;
+  logic [BANK_W-1:0] str_col_bank;
+  logic [STR_ADDR_W-1:0] str_addr;
+  logic [STR_WORD_W-1:0] str_wdata;
+  logic sched_we;
+  logic [SCHED_ADDR_W-1:0] sched_addr;
+  cbp_beat_t sched_wdata;
+  logic builder_busy;
+
+  assign hold_off = (tbl.ing_ref_valid && tbl.ing_ref_bank != active_bank) ||
+      (tbl.ctrl_ref_valid && tbl.ctrl_ref_bank != active_bank);
+
+  cbp_cfg_loader #(
+      .RELAY(RELAY)
+  ) u_cfg_loader (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_cfg_tvalid(s_cfg_tvalid),
+      .s_cfg_tready(s_cfg_tready),
+      .s_cfg_tdata(s_cfg_tdata),
+      .s_cfg_tlast(s_cfg_tlast),
+      .hold_off(hold_off),
+      .active_bank(active_bank),
+      .first_accept(first_accept),
+      .loading(loading),
+      .load_bank(load_bank),
+      .load_slot(load_slot),
+      .commit(commit),
+      .commit_code(commit_code),
+      .staged_code(staged_code),
+      .staged_colmap(staged_colmap),
+      .prior_we(prior_we),
+      .prior_col_bank(prior_col_bank),
+      .prior_addr(prior_addr),
+      .prior_wdata(prior_wdata),
+      .str_we(str_we),
+      .str_col_bank(str_col_bank),
+      .str_addr(str_addr),
+      .str_wdata(str_wdata),
+      .sched_we(sched_we),
+      .sched_addr(sched_addr),
+      .sched_wdata(sched_wdata),
+      .builder_busy(builder_busy)
+  );
+
+  // Active bank and swap
+  logic swap_allowed;
+  logic swap_refused;
+
+  assign swap_allowed = !loading && !first_accept && (|slot_valid[!active_bank]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active_bank  <= 1'b0;
+      swap_refused <= 1'b0;
+    end else begin
+      swap_refused <= csr.swap_req && !swap_allowed;
+      if (csr.swap_req && swap_allowed) active_bank <= !active_bank;
+    end
+  end
+
+  // Slot state and code tables
+  cbp_code_t [BANKS-1:0][1:0] code;
+  cbp_colmap_t [BANKS-1:0][1:0] colmap;
+  logic load_done;
+  logic [3:0] load_code;
+  logic load_done_slot;
+  logic load_done_bank;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_valid     <= '0;
+      slot_code      <= {BANKS * 2{4'(TBL_EMPTY)}};
+      load_done      <= 1'b0;
+      load_code      <= '0;
+      load_done_slot <= 1'b0;
+      load_done_bank <= 1'b0;
+    end else begin
+      load_done <= commit;
+      if (first_accept) begin
+        slot_valid[!active_bank][s_cfg_tdata[16]] <= 1'b0;
+        slot_code[!active_bank][s_cfg_tdata[16]]  <= 4'(TBL_LOADING);
+      end
+      if (commit) begin
+        slot_valid[load_bank][load_slot] <= commit_code == 4'(TBL_OK);
+        slot_code[load_bank][load_slot]  <= commit_code;
+        load_code                        <= commit_code;
+        load_done_slot                   <= load_slot;
+        load_done_bank                   <= load_bank;
+      end
+    end
+  end
+
+  // Code parameters and maps carry no control state and are written only with the commit.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      code   <= '0;
+      colmap <= '0;
+    end else if (commit) begin
+      code[load_bank][load_slot]   <= staged_code;
+      colmap[load_bank][load_slot] <= staged_colmap;
+    end
+  end
+
+  // Schedule RAMs, one per table bank
+  logic [BANKS-1:0][BEAT_BITS-1:0] sched_rdata;
+  logic sched_pending;
+  logic sched_pending_bank;
+  cbp_beat_t sched_beat;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_sched
+    cbp_ram_1r1w #(
+        .DEPTH(1 << SCHED_ADDR_W),
+        .WIDTH(BEAT_BITS)
+    ) u_sched_ram (
+        .clk(clk),
+        .re(tbl.sched_req && tbl.sched_bank == 1'(b)),
+        .raddr({tbl.sched_slot, tbl.sched_beat_idx}),
+        .rdata(sched_rdata[b]),
+        .we(sched_we && load_bank == 1'(b)),
+        .waddr(sched_addr),
+        .wdata(sched_wdata)
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sched_pending      <= 1'b0;
+      sched_pending_bank <= 1'b0;
+      sched_beat         <= '0;
+    end else begin
+      sched_pending <= tbl.sched_req;
+      if (tbl.sched_req) sched_pending_bank <= tbl.sched_bank;
+      if (sched_pending) sched_beat <= sched_rdata[sched_pending_bank];
+    end
+  end
+
+  // Prior and strength RAMs, one per table bank and column bank
+  logic [BANKS-1:0][SLOTS-1:0][PRIOR_WORD_W-1:0] prior_rdata;
+  logic [SLOTS-1:0] rd_pending;
+  logic [SLOTS-1:0] rd_mapped;
+  logic rd_pending_bank;
+  logic [SLOTS-1:0][PRIOR_WORD_W-1:0] prior_out;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    for (genvar k = 0; k < SLOTS; k++) begin : g_col_bank
+      cbp_ram_1r1w #(
+          .DEPTH(1 << PRIOR_ADDR_W),
+          .WIDTH(PRIOR_WORD_W)
+      ) u_prior_ram (
+          .clk(clk),
+          .re(prior.rd_valid[k] && prior.rd_bank == 1'(b)),
+          .raddr({prior.rd_slot, prior.rd_word[k]}),
+          .rdata(prior_rdata[b][k]),
+          .we(prior_we && load_bank == 1'(b) && prior_col_bank == BANK_W'(k)),
+          .waddr(prior_addr),
+          .wdata(prior_wdata)
+      );
+    end
+  end
+
+  // Words without a column read as zero priors and neutral strengths
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_pending      <= '0;
+      rd_mapped       <= '0;
+      rd_pending_bank <= 1'b0;
+    end else begin
+      rd_pending <= prior.rd_valid;
+      if (|prior.rd_valid) rd_pending_bank <= prior.rd_bank;
+      for (int k = 0; k < SLOTS; k++) begin
+        rd_mapped[k] <= prior.rd_word[k] < WORD_W'(BANK_WORDS) &&
+            colmap[prior.rd_bank][prior.rd_slot].col_of[k][prior.rd_word[k]].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prior_out <= '0;
+    end else begin
+      for (int k = 0; k < SLOTS; k++) begin
+        if (rd_pending[k]) begin
+          prior_out[k] <= rd_mapped[k] ? prior_rdata[rd_pending_bank][k] : '0;
+        end
+      end
+    end
+  end
+
+  assign prior.prior = prior_out;
+
+  if (RELAY) begin : g_strength
+    logic [BANKS-1:0][SLOTS-1:0][STR_WORD_W-1:0] str_rdata;
+    logic [SLOTS-1:0][STR_WORD_W-1:0] str_out;
+
+    for (genvar b = 0; b < BANKS; b++) begin : g_bank
+      for (genvar k = 0; k < SLOTS; k++) begin : g_col_bank
+        cbp_ram_1r1w #(
+            .DEPTH(1 << STR_ADDR_W),
+            .WIDTH(STR_WORD_W)
+        ) u_str_ram (
+            .clk(clk),
+            .re(prior.rd_valid[k] && prior.rd_bank == 1'(b)),
+            .raddr({prior.rd_slot, prior.rd_leg[k], prior.rd_word[k]}),
+            .rdata(str_rdata[b][k]),
+            .we(str_we && load_bank == 1'(b) && str_col_bank == BANK_W'(k)),
+            .waddr(str_addr),
+            .wdata(str_wdata)
+        );
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        str_out <= {SLOTS * ZMAX{STR_NEUTRAL}};
+      end else begin
+        for (int k = 0; k < SLOTS; k++) begin
+          if (rd_pending[k]) begin
+            str_out[k] <= rd_mapped[k] ? str_rdata[rd_pending_bank][k] : {ZMAX{STR_NEUTRAL}};
+          end
+        end
+      end
+    end
+
+    assign prior.strength = str_out;
+  end else begin : g_no_strength
+    assign prior.strength = {SLOTS * ZMAX{STR_NEUTRAL}};
+
+    // Strength beats are covered by the CRC and dropped in this build
+    logic unused_str;
+    assign unused_str = ^{str_we, str_col_bank, str_addr, str_wdata, prior.rd_leg};
+  end
+
+  // Outputs
+  assign tbl.active_bank = active_bank;
+  assign tbl.slot_valid = slot_valid;
+  assign tbl.code = code;
+  assign tbl.colmap = colmap;
+  assign tbl.sched_beat = sched_beat;
+
+  assign csr.swap_refused = swap_refused;
+  assign csr.active_bank = active_bank;
+  assign csr.loading = loading;
+  assign csr.hold_off = hold_off;
+  assign csr.slot_valid = slot_valid;
+  assign csr.slot_code = slot_code;
+  assign csr.load_done = load_done;
+  assign csr.load_code = load_code;
+  assign csr.load_slot = load_done_slot;
+  assign csr.load_bank = load_done_bank;
+
+  logic unused_busy;
+  assign unused_busy = builder_busy;
+
+endmodule

@@ -1,0 +1,40 @@
+# OpenROAD flow configuration of cbp_top on ASAP7, default build
+
+SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+CBP_ROOT := $(patsubst %/,%,$(dir $(SYN_DIR)))
+
+export PLATFORM = asap7
+export DESIGN_NAME = cbp_top
+export DESIGN_NICKNAME = cbp
+export WORK_HOME ?= $(CBP_ROOT)/build/syn
+
+# Sources in file-list order, checkers excluded
+export VERILOG_FILES = $(addprefix $(CBP_ROOT)/,$(filter %.sv %.v,$(file < $(CBP_ROOT)/rtl/cbp.f)))
+export VERILOG_TOP_PARAMS = RELAY 1 POSTERIOR_EXPORT 1
+export SDC_FILE = $(SYN_DIR)/constraints.sdc
+
+# Front end
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Register-file macros behind the RAM wrappers
+CBP_MACROS = fakeregfile_32x46 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach m,$(CBP_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(CBP_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Floorplan
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.55
+
+export TMPDIR = /tmp

@@ -1,0 +1,26 @@
+#!/bin/bash
+# Elaboration check of one build: no latch, loop, undriven or multiply driven net
+# usage: syn/elab.sh default|minimal <log>
+set -euo pipefail
+build=$1
+log=$2
+case $build in
+  default) params="-G RELAY=1 -G POSTERIOR_EXPORT=1" ;;
+  minimal) params="-G RELAY=0 -G POSTERIOR_EXPORT=0" ;;
+  *) echo "unknown build $build" >&2; exit 2 ;;
+esac
+root=$(cd "$(dirname "$0")/.." && pwd)
+cd "$root"
+# abc can hang on a long TMPDIR
+export TMPDIR=/tmp
+yosys -q -l "$log" -p "
+read_slang -f rtl/cbp.f --top cbp_top $params
+hierarchy -check -top cbp_top
+proc
+flatten
+opt_clean
+check -assert
+select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
+tee -o ${log%.log}.stat stat
+"
+echo "elab $build: no latches, loops, undriven or multiply driven nets"
