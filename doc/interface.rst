@@ -395,7 +395,8 @@ for a decode cut off before its opening pass. All-zero and rejected syndromes se
 The export buffer is copied in cycle ``e + 8`` of a decode that stops at ``e`` (see Timing). If any
 beat of the previous export has not been accepted before cycle ``e + 7``, the copy is skipped, the
 decode's status beat has EXPORT_SKIPPED set and ``CNT_EXPORT_SKIP`` counts it. Otherwise the
-first export beat is offered in cycle ``e + 16``. The export never delays a decode or a
+first export beat is offered in cycle ``e + 16`` and every later beat in the cycle after the
+previous one is accepted. The export never delays a decode or a
 correction. In the minimal build ``m_post_tvalid`` stays low and EXPORT_SKIPPED is 0.
 
 

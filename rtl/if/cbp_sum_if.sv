@@ -1,4 +1,5 @@
-// c2v messages turned back to variable alignment, STG_C2V_VAR after issue
+// c2v messages turned back to variable alignment, STG_C2V_VAR after issue.
+// cmd.valid is set for variable-node commands of the current epoch only.
 interface cbp_sum_if;
   import cbp_pkg::*;
 

@@ -1,4 +1,5 @@
-// Rotated v2c messages and hard decisions, check alignment, STG_V2C after issue
+// Rotated v2c messages and hard decisions, check alignment, STG_V2C after issue.
+// cmd.valid is set for check-node commands only.
 interface cbp_v2c_if;
   import cbp_pkg::*;
 
