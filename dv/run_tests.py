@@ -22,7 +22,7 @@ VERILATOR = [
     "--x-assign", "unique", "--x-initial", "unique", "--timescale", "1ns/1ps",
     "-CFLAGS", "-O2",
 ]
-BUILD_TIMEOUT = 900
+BUILD_TIMEOUT = 2400
 GENERATE_TIMEOUT = 900
 CASE_TIMEOUT = 600
 

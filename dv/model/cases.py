@@ -1,9 +1,10 @@
 """Case generator: expands the definitions in dv/tests/cases/ into case folders for the testbench.
 
-Usage: python3 -m dv.model.cases --out build/cases [--only NAME] [--build default|minimal]
+Usage: python3 -m dv.model.cases --out build/cases/default [--only NAME] [--build default|minimal]
 """
 
 import argparse
+import functools
 import json
 import math
 import sys
@@ -29,6 +30,14 @@ SETTING_REGS = [("budget", "BUDGET"), ("queue_share", "QUEUE_SHARE"), ("iter_fir
                 ("iter_next", "ITER_NEXT"), ("legs", "LEGS"), ("solutions", "SOLUTIONS"),
                 ("alpha", "ALPHA")]
 ID_VALUE = 0x43425031
+
+# A register write from host.txt takes effect between 1 and WRITE_SPAN cycles after the host
+# starts it, depending on the AXI4-Lite handshake of the design. Later writes of a group shift
+# by as much.
+WRITE_SPAN = 12
+WRITE_MIN = 2
+# a reset command lands within this many cycles of its nominal traffic cycle
+RESET_MARGIN = 40
 
 
 def capability(relay, export):
@@ -67,6 +76,12 @@ def make_priors(spec, rng):
     return base, priors
 
 
+@functools.lru_cache(maxsize=None)
+def _conflict_free(blocks, z, mb, nb, seed):
+    code = codes.BaseCode(z, mb, nb, list(blocks))
+    return tables.conflict_free_layout(code, seed)
+
+
 def build_slot_table(spec, slot, seed):
     rng = np.random.default_rng(seed)
     m0, m1, css = codes.get_code(spec["code"])
@@ -80,13 +95,24 @@ def build_slot_table(spec, slot, seed):
         priors.reshape(24, 64)[int(column), :code.z] = value
     strengths = rng.integers(0, 16, (tables.LEGS, tables.QUBITS))
     strengths[0] = np.where(used, spec.get("g0", 5), strengths[0])
-    table = tables.make_table(code, priors, strengths, slot=slot, layout=spec.get("layout", "spread"),
-                              seed=seed)
+    layout = spec.get("layout", "free")
+    if layout == "free":
+        # the search is seeded by the code alone, so every case gets the same layout
+        found = _conflict_free(tuple(code.blocks), code.z, code.mb, code.nb, 1)
+        if found is None:
+            layout = "spread"
+        else:
+            colmap, ordering = found
+            table = tables.Table(code, colmap, ordering, np.asarray(priors, int),
+                                 np.asarray(strengths, int), slot)
+            return table, css
+    table = tables.make_table(code, priors, strengths, slot=slot, layout=layout, seed=seed)
     return table, css
 
 
-def parity_matrix(table):
-    return table.code.matrix().astype(np.int64)
+def write_code_file(path, code):
+    lines = [f"Z {code.z} {code.mb} {code.nb}"] + [f"{r} {c} {s}" for r, c, s in code.blocks]
+    path.write_text("\n".join(lines) + "\n")
 
 
 # syndromes
@@ -99,11 +125,10 @@ def junk_rows(rows, code, rng):
     return rows
 
 
-def draw_packets(defn, slot_tables, settings, relay, rng):
+def draw_packets(items, seq, slot_tables, settings, relay, rng):
     packets = []
     notes = []
-    seq = defn.get("seq_start", 0x100)
-    for item in defn["syndromes"]:
+    for item in items:
         for _ in range(item.get("count", 1)):
             seq = (seq + item.get("seq_skip", 0)) & 0xFFFF
             slot = item.get("slot", 0)
@@ -121,17 +146,42 @@ def draw_packets(defn, slot_tables, settings, relay, rng):
                 pkt.rows = [0] * 12
             elif kind == "ones":
                 pkt.rows = [int(rng.integers(0, 1 << 63)) for _ in range(12)]
-            if item.get("junk") and table is not None:
+            if item.get("junk"):
                 pkt.rows = junk_rows(pkt.rows, table.code, rng)
             packets.append(pkt)
             seq = (seq + 1) & 0xFFFF
-    return packets, [n for n in notes if n]
+    return packets, [n for n in notes if n], seq
+
+
+def wanted(want, res, probe):
+    if want == "never":
+        return not res.converged and res.iterations >= probe.iter_first
+    if want == "restart":
+        return res.converged and res.restarts >= 1
+    if want == "multi":
+        return res.found >= 2
+    if want == "cap":
+        return res.cap_converged
+    if want == "iter1":
+        return res.converged and res.iterations == 1 and res.candidates == 2
+    if want == "unconverged":
+        return not res.converged
+    if want == "trapping":
+        if res.converged or not res.sat_msg or not res.sat_post:
+            return False
+        trace = res.hd_trace
+        flips = sum(1 for (_, h0), (_, h1) in zip(trace, trace[1:]) if (h0 != h1).any())
+        period2 = any((trace[k][1] == trace[k - 2][1]).all() and (trace[k][1] != trace[k - 1][1]).any()
+                      for k in range(2, len(trace)))
+        return period2 and flips * 2 >= len(trace)
+    raise ValueError(f"unknown want {want}")
 
 
 def random_rows(item, table, settings, relay, rng):
     code = table.code
-    h = parity_matrix(table)
+    h = code.matrix().astype(np.int64)
     want = item.get("want")
+    wants = [] if not want else [want] if isinstance(want, str) else list(want)
     for _ in range(item.get("tries", 400)):
         if "weight" in item:
             err = np.zeros(code.n, dtype=np.int64)
@@ -139,145 +189,27 @@ def random_rows(item, table, settings, relay, rng):
         else:
             err = (rng.random(code.n) < item.get("p", 0.01)).astype(np.int64)
         syn = h @ err % 2
-        if not want:
+        if not wants:
             return cm.rows_from_vector(syn, code.z, code.mb), None
         if not syn.any():
             continue
         core = cm.Core(table, relay)
         probe = settings.stored(relay)
-        if want == "never":
-            probe.budget = 65535
+        probe.budget = 65535
         res = core.decode(syn, probe, d0=0)
-        if want == "never" and not res.converged and res.iterations >= probe.iter_first:
-            return cm.rows_from_vector(syn, code.z, code.mb), "never converges"
-        if want == "restart" and res.converged and res.legs >= 2 and res.candidates > 1:
-            return cm.rows_from_vector(syn, code.z, code.mb), None
-        if want == "trapping" and not res.converged and res.sat_msg and res.sat_post:
-            flips = sum(1 for (t0, h0), (t1, h1) in zip(res.hd_trace, res.hd_trace[1:]) if (h0 != h1).any())
-            period2 = any((res.hd_trace[k][1] == res.hd_trace[k - 2][1]).all()
-                          and (res.hd_trace[k][1] != res.hd_trace[k - 1][1]).any()
-                          for k in range(2, len(res.hd_trace)))
-            if period2 and flips * 2 >= len(res.hd_trace):
-                return (cm.rows_from_vector(syn, code.z, code.mb),
-                        f"trapping: {res.sat_msg} saturated v2c, {res.sat_post} saturated posteriors, "
-                        f"{flips} hd changes in {len(res.hd_trace) - 1} passes")
+        if all(wanted(w, res, probe) for w in wants):
+            rows = cm.rows_from_vector(syn, code.z, code.mb)
+            if "trapping" in wants:
+                return rows, (f"trapping: {res.sat_msg} saturated v2c, {res.sat_post} saturated "
+                              f"posteriors in {len(res.hd_trace) - 1} passes")
+            return rows, ("never converges" if "never" in wants else None)
     raise RuntimeError(f"no syndrome found for {want}")
 
 
-# writing
-
-def fmt_packet(p):
-    rows = " ".join(f"{r:x}" for r in p.rows)
-    return f"{p.seq:x} {p.slot:x} {p.gap} {p.beats} {p.change} {rows}"
-
-
-def write_case(folder, defn, build):
-    relay = export = build == "default"
-    folder.mkdir(parents=True, exist_ok=True)
-    seed = defn.get("seed", 1)
-    rng = np.random.default_rng(seed)
-    settings = cm.Settings(**defn.get("settings", {}))
-    stored = settings.stored(relay)
-    traffic = {"cor_ready": "always", "post_ready": "always", "seed": seed, "max_cycles": 200000,
-               "check_bound": 0}
-    traffic.update(defn.get("traffic", {}))
-    exact = traffic["cor_ready"] == "always"
-    if not exact and stored.budget != 65535:
-        raise ValueError("random backpressure needs BUDGET 65535")
-
-    slot_tables = {}
-    for spec in defn["slots"]:
-        slot = spec["slot"]
-        table, _ = build_slot_table(spec, slot, seed * 16 + slot)
-        slot_tables[slot] = table
-        tables.write_image(folder / f"slot{slot}.txt", tables.build_image(table))
-
-    host = Host()
-    host.read("ID", ID_VALUE)
-    host.read("CAPABILITY", capability(relay, export))
-    script = defn.get("host", "standard")
-    if script == "table_checks":
-        table_check_script(host, folder, slot_tables[0])
-    setup_script(host, settings, stored, slot_tables)
-
-    packets, notes = draw_packets(defn, slot_tables, settings, relay, rng)
-    pre = []
-    if script == "reset":
-        cut = defn["reset_after_packets"]
-        pre, packets = packets[:cut], packets[cut:]
-        host.cmd("start")
-        host.cmd(f"idle {defn['reset_idle']}")
-        host.cmd(f"reset {defn.get('reset_cycles', 4)}")
-        host.read("ID", ID_VALUE)
-        host.read("STATUS", 0, 0xF1F)
-        host.read("SLOT_CODES", 0xFFFF)
-        host.read("BUDGET", 1150)
-        setup_script(host, settings, stored, slot_tables)
-    else:
-        host.cmd("start")
-    host.cmd("wait_done")
-
-    system = cm.System({(BANK, s): t for s, t in slot_tables.items()}, BANK, settings, relay, export)
-    outcomes = system.run(packets)
-    pre_outcomes = cm.System({(BANK, s): t for s, t in slot_tables.items()}, BANK, settings, relay,
-                             export).run(pre) if pre else []
-
-    for out in outcomes:
-        if not exact:
-            out.mask &= ~cm.TIMING_MASK & ~(1 << cm.ST_EXPORT_SKIPPED)
-        if out.decode is not None and not exact and out.decode.max_age_margin < 20000:
-            raise ValueError("a deadline decision is close under random backpressure")
-        if traffic["check_bound"] and exact and out.last_beat_age > stored.budget:
-            raise ValueError(f"model misses the bound for {out.seq:x}")
-    final_reads(host, outcomes, stored, exact, export)
-
-    (folder / "host.txt").write_text(host.text())
-    (folder / "syndromes.txt").write_text("".join(fmt_packet(p) + "\n" for p in pre + packets))
-    keys = dict(traffic)
-    keys["exact_d0"] = int(exact)
-    # without exact timing the export skips are not predictable, so every export line is optional
-    # and expected exactly when its status beat has EXPORT_SKIPPED clear
-    keys["export_exact"] = int(exact)
-    (folder / "settings.txt").write_text("".join(f"{k} {v}\n" for k, v in keys.items()))
-    with open(folder / "expected.txt", "w") as f:
-        for out in outcomes:
-            cols = " ".join(f"{c:x}" for c in out.columns)
-            f.write(f"{out.seq:x} {out.status:x} {out.mask:x} {cols}\n")
-    with open(folder / "export.txt", "w") as f:
-        for out in outcomes:
-            if out.export is not None:
-                f.write(f"{out.seq:x} " + " ".join(f"{b:x}" for b in out.export) + "\n")
-    with open(folder / "hd.txt", "w") as f, open(folder / "passes.txt", "w") as g:
-        for out in pre_outcomes + outcomes:
-            if out.decode is None:
-                continue
-            code = slot_tables[packets_slot(out, pre + packets)].code
-            for t, hd in out.decode.hd_trace:
-                cols = " ".join(f"{c:x}" for c in cm.column_words(hd, code.z, code.nb))
-                f.write(f"{out.seq:x} {t:x} {cols}\n")
-            for kind, t, offset in out.decode.passes:
-                g.write(f"{out.seq:x} {kind} {t:x} {offset}\n")
-    with open(folder / "decodes.txt", "w") as f:
-        if exact:
-            for out in outcomes:
-                if script != "reset":
-                    f.write(f"{out.seq:x} {out.d0:x}\n")
-    summary = summarize(defn, outcomes, notes)
-    (folder / "summary.txt").write_text(summary)
-    return summary
-
-
-def packets_slot(out, packets):
-    for p in packets:
-        if p.seq == out.seq:
-            return p.slot
-    raise KeyError(out.seq)
-
+# host script
 
 def setup_script(host, settings, stored, slot_tables):
-    for key, reg in SETTING_REGS:
-        host.write(reg, getattr(settings, key))
-        host.read(reg, getattr(stored, key))
+    write_settings(host, settings, stored, [key for key, _ in SETTING_REGS])
     for slot in sorted(slot_tables):
         host.cmd(f"load slot{slot}.txt")
         host.cmd("wait_load")
@@ -292,6 +224,13 @@ def setup_script(host, settings, stored, slot_tables):
     host.read("STATUS", BANK | valid, 0xF1F)
 
 
+def write_settings(host, settings, stored, keys):
+    for key, reg in SETTING_REGS:
+        if key in keys:
+            host.write(reg, getattr(settings, key))
+            host.read(reg, getattr(stored, key))
+
+
 def table_check_script(host, folder, table):
     images = dict(tables.failing_images(table))
     images.update(tables.order_failure_images())
@@ -299,20 +238,18 @@ def table_check_script(host, folder, table):
         tables.write_image(folder / f"bad_{name}.txt", beats)
         host.cmd(f"load bad_{name}.txt")
         host.cmd("wait_load")
+        # the target slot is bit 16 of beat 0, also for a FRAME failure
         slot = (beats[0] >> 16) & 1
-        if code == tables.FRAME:
-            host.read("LOAD_RESULT", 1 << 8 | BANK << 5 | code, 0x12F)
-        else:
-            host.read("LOAD_RESULT", 1 << 8 | BANK << 5 | slot << 4 | code, 0x13F)
-            shift = 4 * (2 * BANK + slot)
-            host.read("SLOT_CODES", code << shift, 0xF << shift)
+        host.read("LOAD_RESULT", 1 << 8 | BANK << 5 | slot << 4 | code, 0x13F)
+        shift = 4 * (2 * BANK + slot)
+        host.read("SLOT_CODES", code << shift, 0xF << shift)
         host.read("ERROR", 1 << 1, 1 << 1)
         host.read("STATUS", 0, 1 << (8 + 2 * BANK + slot))
     host.write("ERROR", 1 << 1)
     host.read("ERROR", 0, 1 << 1)
 
 
-def final_reads(host, outcomes, stored, exact, export):
+def final_reads(host, outcomes, final, exact, export):
     decoded = [o for o in outcomes if o.decode is not None]
     host.read("CNT_SYNDROMES", len(outcomes))
     host.read("CNT_CORRECTIONS", len(outcomes))
@@ -320,6 +257,7 @@ def final_reads(host, outcomes, stored, exact, export):
     host.read("CNT_REJECTED", sum(1 for o in outcomes if o.rejected))
     host.read("CNT_SEQ_GAP", sum(1 for o in outcomes if o.seq_gap))
     host.read("CNT_ITERATIONS", sum(o.decode.iterations for o in decoded))
+    host.read("CNT_CUTOFF", sum(1 for o in decoded if o.decode.cutoff))
     error = (int(any(o.rejected for o in outcomes)) << 2 | int(any(o.seq_gap for o in outcomes)) << 3)
     mask = 1 << 2 | 1 << 3 | 1
     if exact:
@@ -329,22 +267,226 @@ def final_reads(host, outcomes, stored, exact, export):
         host.read("CNT_EXPORT_SKIP", skipped)
         error |= int(late > 0) << 4 | int(skipped > 0) << 5
         mask |= 1 << 4 | 1 << 5
-        if not any(o.decode.cutoff_unclear for o in decoded):
-            host.read("CNT_CUTOFF", sum(1 for o in decoded if o.decode.cutoff))
+    elif not export:
+        host.read("CNT_EXPORT_SKIP", 0)
+        mask |= 1 << 5
     host.read("ERROR", error, mask)
     rejected = [o for o in outcomes if o.rejected]
     if rejected:
         host.read("TAG_STATUS", rejected[-1].rejected, 7)
+    for key, reg in SETTING_REGS:
+        host.read(reg, getattr(final, key))
 
 
-def summarize(defn, outcomes, notes):
+# batches
+
+def batches_of(defn):
+    if "batches" in defn:
+        return defn["batches"]
+    return [{"settings": defn.get("settings", {}), "syndromes": defn["syndromes"],
+             "writes": defn.get("writes", [])}]
+
+
+def write_windows(writes, relay, base):
+    """Host lines and (earliest, latest, Settings) windows of register writes during traffic."""
+    lines = []
+    windows = []
+    cursor = 0
+    early = late = 0
+    current = cm.Settings(**vars(base))
+    for group in writes:
+        at = group["at"]
+        if at < cursor:
+            raise ValueError("write groups must be in traffic order")
+        lines.append(f"idle {at - cursor}")
+        for n, (key, value) in enumerate(group["settings"].items()):
+            setattr(current, key, value)
+            reg = dict(SETTING_REGS)[key]
+            lines.append(f"write {REG[reg]:02x} {value & 0xFFFFFFFF:x}")
+            windows.append((at + early + 1 + WRITE_MIN * n, at + late + WRITE_SPAN * (n + 1),
+                            cm.Settings(**vars(current))))
+        count = len(group["settings"])
+        early += WRITE_MIN * count
+        late += WRITE_SPAN * count
+        cursor = at
+    return lines, windows, current
+
+
+def stall_window(spec, outcomes):
+    if isinstance(spec, list):
+        return tuple(spec)
+    out = outcomes[spec["packet"]]
+    return out.handoff + 1 + spec["beat"], spec["length"]
+
+
+# writing
+
+def fmt_packet(p):
+    rows = " ".join(f"{r:x}" for r in p.rows)
+    return f"{p.seq:x} {p.slot:x} {p.gap} {p.beats} {p.change} {rows}"
+
+
+def write_case(folder, defn, build):
+    relay = export = build == "default"
+    folder.mkdir(parents=True, exist_ok=True)
+    seed = defn.get("seed", 1)
+    rng = np.random.default_rng(seed)
+    traffic = {"cor_ready": "always", "post_ready": "always", "seed": seed, "max_cycles": 200000,
+               "check_bound": 0}
+    traffic.update({k: v for k, v in defn.get("traffic", {}).items() if k != "cor_stall"})
+    exact = traffic["cor_ready"] == "always"
+    post_ready = 100 if traffic["post_ready"] == "always" else int(traffic["post_ready"])
+    stall_spec = defn.get("traffic", {}).get("cor_stall")
+    batches = batches_of(defn)
+    if stall_spec is not None and len(batches) != 1:
+        raise ValueError("cor_stall needs a single batch")
+
+    slot_tables = {}
+    for spec in defn["slots"]:
+        slot = spec["slot"]
+        table, _ = build_slot_table(spec, slot, seed * 16 + slot)
+        slot_tables[slot] = table
+        tables.write_image(folder / f"slot{slot}.txt", tables.build_image(table))
+        write_code_file(folder / f"code_{BANK}_{slot}.txt", table.code)
+    bank_tables = {(BANK, s): t for s, t in slot_tables.items()}
+
+    host = Host()
+    host.read("ID", ID_VALUE)
+    host.read("CAPABILITY", capability(relay, export))
+    script = defn.get("host", "standard")
+    if script == "table_checks":
+        table_check_script(host, folder, slot_tables[0])
+
+    reset = defn.get("reset")
+    settings = cm.Settings()
+    all_packets = []
+    expected = []  # outcomes whose corrections leave, in output order
+    counted = []  # outcomes since the last reset
+    traced = []
+    notes = []
+    seq = defn.get("seq_start", 0x100)
+    prev_seq = None
+    syndrome_lines = []
+    d0_lines = []
+    for index, batch in enumerate(batches):
+        first_after_reset = index == 0 or (reset is not None and index == reset["after_batch"] + 1)
+        changed = dict(batch.get("settings", {}))
+        settings = cm.Settings(**{**vars(settings), **changed})
+        stored = settings.stored(relay)
+        if first_after_reset:
+            setup_script(host, settings, stored, slot_tables)
+            prev_seq = None
+        else:
+            write_settings(host, settings, stored, changed)
+        packets, batch_notes, seq = draw_packets(batch["syndromes"], seq, slot_tables, settings,
+                                                 relay, rng)
+        notes += batch_notes
+        lines, windows, settings_after = write_windows(batch.get("writes", []), relay, settings)
+
+        def system(stall=None):
+            return cm.System(bank_tables, BANK, settings, relay, export and exact, windows,
+                             stall, post_ready, prev_seq)
+
+        outcomes = system().run(packets)
+        if stall_spec is not None:
+            stall = stall_window(stall_spec, outcomes)
+            traffic["cor_stall"] = f"{stall[0]} {stall[1]}"
+            outcomes = system(stall).run(packets)
+        prev_seq = cm.first_beat_seq(packets[-1]) if packets else prev_seq
+
+        host.cmd("start")
+        for line in lines:
+            host.cmd(line)
+        if reset is not None and index == reset["after_batch"]:
+            cut = reset["idle"]
+            host.cmd(f"idle {cut}")
+            host.cmd(f"reset {reset.get('cycles', 4)}")
+            host.read("ID", ID_VALUE)
+            host.read("STATUS", 0, 0xF1F)
+            host.read("SLOT_CODES", 0xFFFF)
+            host.read("BUDGET", 1150)
+            for out in outcomes:
+                last = out.handoff + cm.COR_BEATS
+                if abs(last - cut) < RESET_MARGIN:
+                    raise ValueError(f"correction {out.seq:x} ends too close to the reset")
+                if out.export is not None:
+                    end = out.decode.stop_e + cm.EXPORT_FIRST + cm.EXPORT_BEATS - 1
+                    if abs(end - cut) < RESET_MARGIN:
+                        raise ValueError(f"export {out.seq:x} ends too close to the reset")
+                    if end > cut:
+                        out.export = None
+                if last < cut:
+                    expected += [out]
+            # counters, error flags and settings restart at the reset
+            counted = []
+            settings = cm.Settings()
+        else:
+            host.cmd("wait_done")
+            expected += outcomes
+            counted += outcomes
+            settings = settings_after
+        all_packets += packets
+        traced += outcomes
+        if index:
+            syndrome_lines.append("batch")
+        syndrome_lines += [fmt_packet(p) for p in packets]
+        d0_lines += [f"{o.seq:x} {o.d0}" for o in outcomes]
+
+    stored_final = settings.stored(relay)
+    for out in expected:
+        if not exact:
+            out.mask &= ~cm.TIMING_MASK & ~(1 << cm.ST_EXPORT_SKIPPED)
+        if out.decode is not None and not exact and out.decode.max_age_margin < 20000:
+            raise ValueError("a deadline decision is close under random backpressure")
+        if traffic["check_bound"] and exact and out.last_beat_age > out.settings.budget:
+            raise ValueError(f"model misses the bound for {out.seq:x}")
+    final_reads(host, counted, stored_final, exact, export)
+
+    (folder / "host.txt").write_text(host.text())
+    (folder / "syndromes.txt").write_text("\n".join(syndrome_lines) + "\n")
+    keys = dict(traffic)
+    keys["exact_d0"] = int(exact)
+    # without exact timing the export skips are not predictable, so every export line is optional
+    # and expected exactly when its status beat has EXPORT_SKIPPED clear
+    keys["export_exact"] = int(exact)
+    (folder / "settings.txt").write_text("".join(f"{k} {v}\n" for k, v in keys.items()))
+    with open(folder / "expected.txt", "w") as f:
+        for out in expected:
+            cols = " ".join(f"{c:x}" for c in out.columns)
+            f.write(f"{out.seq:x} {out.status:x} {out.mask:x} {cols}\n")
+    with open(folder / "export.txt", "w") as f:
+        for out in expected:
+            if export and out.decode is not None and out.export is not None:
+                f.write(f"{out.seq:x} " + " ".join(f"{b:x}" for b in out.export) + "\n")
+    slots_by_seq = {cm.first_beat_seq(p): p.slot for p in all_packets}
+    with open(folder / "hd.txt", "w") as f, open(folder / "passes.txt", "w") as g:
+        for out in traced:
+            if out.decode is None:
+                continue
+            code = slot_tables[slots_by_seq[out.seq]].code
+            for t, hd in out.decode.hd_trace:
+                cols = " ".join(f"{c:x}" for c in cm.column_words(hd, code.z, code.nb))
+                f.write(f"{out.seq:x} {t} {cols}\n")
+            for kind, t, offset in out.decode.passes:
+                g.write(f"{out.seq:x} {kind} {t} {offset}\n")
+    with open(folder / "decodes.txt", "w") as f:
+        if exact:
+            f.write("".join(line + "\n" for line in d0_lines))
+    summary = summarize(expected, notes)
+    (folder / "summary.txt").write_text(summary)
+    return summary
+
+
+def summarize(outcomes, notes):
     decoded = [o for o in outcomes if o.decode is not None]
     conv = [o for o in decoded if o.decode.converged]
     lines = [f"syndromes {len(outcomes)}", f"decoded {len(decoded)}", f"converged {len(conv)}",
              f"rejected {sum(1 for o in outcomes if o.rejected)}",
              f"all_zero {sum(1 for o in outcomes if o.all_zero)}",
              f"cutoff {sum(1 for o in decoded if o.decode.cutoff)}",
+             f"restarts {sum(o.decode.restarts for o in decoded)}",
              f"export_skipped {sum(1 for o in outcomes if o.export_skipped)}",
+             f"late {sum(1 for o in outcomes if o.late)}",
              f"max_last_beat_age {max((o.last_beat_age for o in outcomes), default=0)}",
              f"sat_msg {sum(o.decode.sat_msg for o in decoded)}",
              f"sat_post {sum(o.decode.sat_post for o in decoded)}"]
@@ -378,7 +520,7 @@ def main(argv=None):
         if args.build not in defn.get("builds", ["default"]):
             continue
         summary = write_case(Path(args.out) / name, defn, args.build)
-        print(f"{name}: " + ", ".join(summary.strip().splitlines()))
+        print(f"{name}: " + ", ".join(summary.strip().splitlines()), flush=True)
         written += 1
     if not written:
         sys.exit("no case written")

@@ -590,7 +590,7 @@ class System:
         arrival_prev = None
         for k, pkt in enumerate(packets):
             present = pkt.gap if k == 0 else arrival_prev + 1 + pkt.gap
-            a = self.arrival(pkt, present, tready_from)
+            a = int(self.arrival(pkt, present, tready_from))
             st = self.settings_at(a)
             tag, zero, syn = self.classify(pkt)
             seq = first_beat_seq(pkt)
@@ -609,7 +609,7 @@ class System:
                     queued = (a_next, self.settings_at(a_next))
             out = self._one(pkt, seq, st, a, d0, tag, zero, syn, gap, queued)
 
-            h = max(out.handoff, egress_free)
+            h = int(max(out.handoff, egress_free))
             out.handoff = h
             h_prev = h
             offer = h + 1
@@ -625,7 +625,7 @@ class System:
             out.last_beat_age = status_accept - a
 
             if out.decode is not None and self.export:
-                e = out.decode.stop_e
+                e = int(out.decode.stop_e)
                 # the earliest and the latest cycle the previous export's last beat is accepted
                 if export_busy[0] > e + EXPORT_COPY - 1:
                     out.status |= 1 << ST_EXPORT_SKIPPED

@@ -305,24 +305,104 @@ class _LayoutSearch:
         return colmap, ordering
 
 
-def conflict_free_layout(code, seed=0, restarts=4, steps=200000):
+def _paired_layout(code, rng, pairings=40, steps=20000):
+    """Conflict-free layout for codes whose block rows all hold eight blocks.
+
+    Rows are paired and each pair fills two beats. That works exactly when every bank appears
+    twice among the sixteen blocks of the pair, and the two blocks of a bank then go to
+    different beats. We anneal the column map against that count for a few pairings.
+    """
+    rows = [[b for b in code.blocks if b[0] == r] for r in range(code.mb)]
+    if code.mb % 2 or any(len(r) != BEAT_ENTRIES for r in rows):
+        return None
+    half = code.mb // 2
+    candidates = [[(r, r + half) for r in range(half)], [(2 * r, 2 * r + 1) for r in range(half)]]
+    for _ in range(pairings):
+        order = [int(r) for r in rng.permutation(code.mb)]
+        candidates.append([(order[2 * k], order[2 * k + 1]) for k in range(half)])
+    for pairs in candidates:
+        columns = [[b[1] for b in rows[a] + rows[b]] for a, b in pairs]
+        position = [int(p) for p in rng.permutation(BANKS * WORDS)[:code.nb]]
+
+        def cost():
+            total = 0
+            for cols in columns:
+                counts = [0] * BANKS
+                for c in cols:
+                    counts[position[c] % BANKS] += 1
+                total += sum(abs(n - 2) for n in counts)
+            return total
+
+        current = cost()
+        t = 2.0
+        for _ in range(steps):
+            if current == 0:
+                break
+            a = int(rng.integers(code.nb))
+            target = int(rng.integers(BANKS * WORDS))
+            b = position.index(target) if target in position else None
+            old = position[a]
+            if b is None:
+                position[a] = target
+            else:
+                position[a], position[b] = position[b], position[a]
+            trial = cost()
+            if trial > current and rng.random() >= math.exp((current - trial) / t):
+                if b is None:
+                    position[a] = old
+                else:
+                    position[a], position[b] = position[b], position[a]
+            else:
+                current = trial
+            t = max(0.05, t * 0.9995)
+        if current:
+            continue
+        colmap = [(p % BANKS, p // BANKS) for p in position]
+        ordering = []
+        for a, b in pairs:
+            first, second, seen = [], [], set()
+            for blk in rows[a] + rows[b]:
+                bank = colmap[blk[1]][0]
+                (second if bank in seen else first).append(blk)
+                seen.add(bank)
+            ordering += [sorted(first), sorted(second)]
+        return colmap, ordering
+    return None
+
+
+def conflict_free_layout(code, seed=0, restarts=2, steps=100000, extra_beats=2):
     """Column map and ordering with no bank conflict, or None when the search finds none.
 
-    Every beat then holds at most one block per bank. The search tries the fewest beats first
-    and grows the ordering up to twelve beats.
+    Every beat then holds at most one block per bank. We try the greedy ordering on a spread
+    column map, then paired rows, then annealing from the fewest beats up.
     """
     rng = np.random.default_rng(seed)
+    colmap = spread_column_map(code, seed)
+    try:
+        ordering = greedy_ordering(code, colmap)
+    except ValueError:
+        ordering = None
+    if ordering is not None:
+        probe = Table(code, colmap, ordering, np.zeros(QUBITS, int), np.zeros((LEGS, QUBITS), int))
+        if probe.conflict_beats() == 0 and check_ordering(probe) == OK:
+            return _checked_free(code, colmap, ordering)
+    paired = _paired_layout(code, rng)
+    if paired is not None:
+        return _checked_free(code, *paired)
     fewest = max(1, -(-len(code.blocks) // BEAT_ENTRIES))
-    for beats in range(fewest, MAX_BEATS + 1):
+    for beats in range(fewest, min(MAX_BEATS, fewest + extra_beats) + 1):
         for _ in range(restarts):
             search = _LayoutSearch(code, beats, rng)
             if search.run(steps):
-                colmap, ordering = search.layout()
-                probe = Table(code, colmap, ordering, np.zeros(QUBITS, int),
-                              np.zeros((LEGS, QUBITS), int))
-                assert probe.conflict_beats() == 0 and check_ordering(probe) == OK
-                return colmap, ordering
+                return _checked_free(code, *search.layout())
     return None
+
+
+def _checked_free(code, colmap, ordering):
+    probe = Table(code, colmap, ordering, np.zeros(QUBITS, int), np.zeros((LEGS, QUBITS), int))
+    assert probe.conflict_beats() == 0 and check_ordering(probe) == OK
+    assert sorted(b for beat in ordering for b in beat) == sorted(code.blocks)
+    return colmap, ordering
 
 
 def conflict_table_layout(code, seed=0, tries=3000):
@@ -354,7 +434,12 @@ def check_ordering(table):
 
 
 def make_table(code, priors, strengths, slot=0, layout="spread", seed=0):
-    if layout == "spread":
+    if layout == "free":
+        found = conflict_free_layout(code, seed)
+        if found is None:
+            raise ValueError("no conflict-free layout found")
+        colmap, ordering = found
+    elif layout == "spread":
         colmap = spread_column_map(code, seed)
         ordering = greedy_ordering(code, colmap)
     elif layout == "conflict":

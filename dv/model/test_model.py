@@ -173,3 +173,148 @@ def test_queued_decode_shortens_decode_in_flight(conflict_max):
     assert pair[0].decode.iterations < alone[0].decode.iterations
     assert pair[1].decode.iterations >= 1
     assert all(o.last_beat_age <= 1150 for o in pair)
+
+
+# queue visibility
+
+def never_rows(table, seed, weight=160):
+    h = table.code.matrix().astype(np.int64)
+    rng = np.random.default_rng(seed)
+    err = np.zeros(table.code.n, dtype=np.int64)
+    err[rng.choice(table.code.n, weight, replace=False)] = 1
+    return h @ err % 2
+
+
+@pytest.mark.parametrize("lag,seen", [(1, False), (2, True), (5, True)])
+def test_queued_syndrome_is_seen_from_two_cycles_after_its_last_beat(conflict_max, lag, seen):
+    # the queued syndrome's own limit is 20 cycles of age, so any sight of it denies the opening
+    core = cm.Core(conflict_max)
+    st = cm.Settings(iter_first=255).stored()
+    tight = cm.Settings(budget=cm.RESERVE + 64 + 20, queue_share=64).stored()
+    syn = never_rows(conflict_max, 4)
+    opening = cm.D_INIT
+    res = core.decode(syn, st, d0=0, arrival=-1, queued=(opening - lag, tight))
+    assert res.decisions[0][0] == "open"
+    assert res.decisions[0][2] == (not seen)
+    assert res.opening_cut == seen
+
+
+def test_queued_syndrome_accepted_one_cycle_before_an_iteration_does_not_limit_it(conflict_max):
+    core = cm.Core(conflict_max)
+    st = cm.Settings(iter_first=255).stored()
+    tight = cm.Settings(budget=cm.RESERVE + 64 + 56, queue_share=64).stored()
+    syn = never_rows(conflict_max, 6)
+    v1 = cm.D_INIT + core.sched.v1
+    late = core.decode(syn, st, d0=0, arrival=-1, queued=(v1 - 1, tight))
+    assert ("iter1", v1, True) in late.decisions
+    early = core.decode(syn, st, d0=0, arrival=-1, queued=(v1 - 2, tight))
+    assert ("iter1", v1, False) in early.decisions
+    assert early.iterations == 0 and late.iterations >= 1
+
+
+def test_queued_allzero_and_rejected_do_not_shorten_the_decode(conflict_max):
+    rows = cm.rows_from_vector(never_rows(conflict_max, 8), 64, 12)
+    settings = cm.Settings(iter_first=255)
+    alone = cm.System({(1, 0): conflict_max}, 1, settings).run([cm.Packet(1, 0, 0, 12, -1, rows)])
+    for behind in [cm.Packet(2, 0, 0, 12, -1, [0] * 12), cm.Packet(2, 0, 0, 5, -1, rows),
+                   cm.Packet(2, 0, 0, 12, 3, rows)]:
+        pair = cm.System({(1, 0): conflict_max}, 1, settings).run(
+            [cm.Packet(1, 0, 0, 12, -1, rows), behind])
+        assert pair[0].decode.iterations == alone[0].decode.iterations
+        assert pair[1].decode is None
+    decoded = cm.System({(1, 0): conflict_max}, 1, settings).run(
+        [cm.Packet(1, 0, 0, 12, -1, rows), cm.Packet(2, 0, 0, 12, -1, rows)])
+    assert decoded[0].decode.iterations < alone[0].decode.iterations
+
+
+# settings capture, stall window
+
+def test_settings_are_captured_at_the_last_beat(small_table):
+    h = small_table.code.matrix().astype(np.int64)
+    rng = np.random.default_rng(3)
+    rows = [cm.rows_from_vector(h @ (rng.random(small_table.code.n) < 0.03).astype(np.int64) % 2,
+                                small_table.code.z, small_table.code.mb) for _ in range(2)]
+    write = (100, 120, cm.Settings(alpha=9, iter_first=3))
+    packets = [cm.Packet(1, 0, 0, 12, -1, rows[0]), cm.Packet(2, 0, 200, 12, -1, rows[1])]
+    outs = cm.System({(1, 0): small_table}, 1, cm.Settings(), writes=[write]).run(packets)
+    assert outs[0].settings.alpha == 12 and outs[1].settings.alpha == 9
+    assert outs[1].settings.iter_first == 3
+    packets[1].gap = 80
+    with pytest.raises(cm.AmbiguousTiming):
+        cm.System({(1, 0): small_table}, 1, cm.Settings(), writes=[write]).run(packets)
+
+
+def test_long_stall_saturates_cycles_and_cuts_the_queued_syndrome(conflict_max):
+    h = conflict_max.code.matrix().astype(np.int64)
+    rng = np.random.default_rng(12)
+    rows = [cm.rows_from_vector(h @ (rng.random(conflict_max.code.n) < 0.005).astype(np.int64) % 2,
+                                64, 12) for _ in range(3)]
+    packets = [cm.Packet(1, 0, 0, 12, -1, rows[0]), cm.Packet(2, 0, 20, 12, -1, rows[1]),
+               cm.Packet(3, 0, 0, 12, -1, rows[2])]
+    free = cm.System({(1, 0): conflict_max}, 1, cm.Settings()).run(packets)
+    stall = (free[0].handoff + 11, 65600)
+    outs = cm.System({(1, 0): conflict_max}, 1, cm.Settings(), cor_stall=stall).run(packets)
+    for out in outs:
+        assert out.status >> cm.ST_LATE & 1 and out.late
+        assert out.status >> cm.ST_CYCLES & 0x7FF == cm.CYCLES_MAX
+    third = outs[2].decode
+    assert third.opening_cut and third.iterations == 0 and not third.converged
+    assert outs[2].d0 + cm.D_INIT - outs[2].arrival > 65536
+
+
+# conflict-free layouts
+
+def planted_code(seed, beats=4, z=8):
+    """A code built beat by beat so that a conflict-free layout exists."""
+    rng = np.random.default_rng(seed)
+    position = rng.permutation(tables.BANKS * tables.WORDS)
+    bank_columns = {b: [c for c in range(24) if position[c] % tables.BANKS == b]
+                    for b in range(tables.BANKS)}
+    blocks = set()
+    for _ in range(beats):
+        rows = rng.choice(12, 2, replace=False)
+        for bank in range(tables.BANKS):
+            for _ in range(50):
+                r, c = int(rng.choice(rows)), int(rng.choice(bank_columns[bank]))
+                weight = sum(1 for _, cc in blocks if cc == c)
+                if (r, c) not in blocks and weight < 6:
+                    blocks.add((r, c))
+                    break
+    mb = 1 + max(r for r, _ in blocks)
+    nb = 1 + max(c for _, c in blocks)
+    return codes.BaseCode(z, mb, nb, [(r, c, int(rng.integers(z))) for r, c in sorted(blocks)])
+
+
+def assert_conflict_free(code, found):
+    assert found is not None
+    colmap, ordering = found
+    table = tables.Table(code, colmap, ordering, np.zeros(tables.QUBITS, int),
+                         np.zeros((tables.LEGS, tables.QUBITS), int))
+    assert table.conflict_beats() == 0
+    assert tables.check_ordering(table) == tables.OK
+    assert sorted(b for beat in ordering for b in beat) == sorted(code.blocks)
+    assert tables.check_image(tables.build_image(table)) == tables.OK
+    return table
+
+
+@pytest.mark.parametrize("slot", [0, 1])
+def test_maximum_code_has_a_conflict_free_layout(slot):
+    code = codes.get_code("gb_max")[slot]
+    table = assert_conflict_free(code, tables.conflict_free_layout(code, seed=1))
+    assert table.beats == 12
+    sched = cm.Schedule(table)
+    assert sched.s == 12
+
+
+@pytest.mark.parametrize("seed", [1, 2, 3])
+def test_search_finds_a_planted_conflict_free_layout(seed):
+    code = planted_code(seed)
+    assert_conflict_free(code, tables.conflict_free_layout(code, seed=seed))
+
+
+def test_forced_conflict_layout_stays_available():
+    code = codes.get_code("gb_max")[0]
+    colmap, ordering = tables.conflict_table_layout(code, seed=0)
+    table = tables.Table(code, colmap, ordering, np.zeros(tables.QUBITS, int),
+                         np.zeros((tables.LEGS, tables.QUBITS), int))
+    assert table.conflict_beats() == table.beats == 12

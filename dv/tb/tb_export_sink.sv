@@ -31,8 +31,10 @@ module tb_export_sink
 
   int unsigned beat;
   int unsigned line;
-  int unsigned next_line = 0;
+  int unsigned next_line;
   tb_pkg::export_item expected;
+
+  initial next_line = 0;
 
   // Next line of export.txt for an export of this sequence number. Lines may be passed over
   // only without exact timing, where a skipped export is allowed.
@@ -59,18 +61,26 @@ module tb_export_sink
           expected = tb_pkg::tc.exports[line];
         end else begin
           expected = null;
-          tb_pkg::fail($sformatf("unexpected export %0d, seq %04h", tb_pkg::exports_received,
-                                 m_post_tuser));
+          tb_pkg::fail($sformatf(
+                       "unexpected export %0d, seq %04h", tb_pkg::exports_received, m_post_tuser));
         end
       end
 
       if (expected != null) begin
         tb_pkg::check(m_post_tuser == expected.seq[EXP_USER_W-1:0], $sformatf(
-                      "export %0d beat %0d: tuser %04h, expected %04h", tb_pkg::exports_received,
-                      beat, m_post_tuser, expected.seq));
+                      "export %0d beat %0d: tuser %04h, expected %04h",
+                      tb_pkg::exports_received,
+                      beat,
+                      m_post_tuser,
+                      expected.seq
+                      ));
         tb_pkg::check(m_post_tdata == expected.beats[beat], $sformatf(
-                      "export seq %04h beat %0d: %016h, expected %016h", expected.seq, beat,
-                      m_post_tdata, expected.beats[beat]));
+                      "export seq %04h beat %0d: %016h, expected %016h",
+                      expected.seq,
+                      beat,
+                      m_post_tdata,
+                      expected.beats[beat]
+                      ));
       end
       tb_pkg::check(m_post_tlast == (beat == EXP_BEATS - 1), $sformatf(
                     "export beat %0d: tlast %0d", beat, m_post_tlast));

@@ -74,8 +74,8 @@ module tb_host
 
     s_axil_bready = 1'b1;
     do @(posedge clk); while (!s_axil_bvalid);
-    tb_pkg::check(s_axil_bresp == RESP_OKAY, $sformatf("write %02h: response %0d", addr,
-                                                         s_axil_bresp));
+    tb_pkg::check(s_axil_bresp == RESP_OKAY, $sformatf(
+                  "write %02h: response %0d", addr, s_axil_bresp));
     @(negedge clk);
     s_axil_bready = 1'b0;
   endtask
@@ -92,24 +92,13 @@ module tb_host
     do @(posedge clk); while (!s_axil_rvalid);
     data = s_axil_rdata;
     resp = s_axil_rresp;
-    if (addr == REG_LOAD_RESULT && data[LOAD_DONE]) begin
-      tb_pkg::tc.file_image_code(data[LOAD_BANK], data[LOAD_SLOT],
-                                 data[3:0] == TBL_OK ? image_code : null);
-    end
     @(negedge clk);
     s_axil_rready = 1'b0;
   endtask
 
-  // Code of the last image sent, filed under the bank and slot that LOAD_RESULT reports
-  localparam int unsigned LOAD_DONE = 8;
-  localparam int unsigned LOAD_SLOT = 4;
-  localparam int unsigned LOAD_BANK = 5;
-  tb_pkg::code_item image_code;
-
   task automatic load_image(input string file);
     tb_pkg::text_file image;
     image = new({tb_pkg::tc.folder, "/", file});
-    image_code = tb_pkg::image_code(image);
     if (!image.found || image.lines.size() == 0) begin
       tb_pkg::fail($sformatf("missing or empty image %s", image.path));
       return;
@@ -135,9 +124,8 @@ module tb_host
   endtask
 
   task automatic wait_done();
-    while (tb_pkg::corrections_received < tb_pkg::tc.expected.size() ||
-           !tb_pkg::exports_complete())
-    @(negedge clk);
+    while (tb_pkg::corrections_received < tb_pkg::tc.expected.size() || !tb_pkg::exports_complete())
+      @(negedge clk);
   endtask
 
   task automatic run_command(input string tokens[$], input int line);
@@ -147,18 +135,23 @@ module tb_host
     logic [1:0] resp;
     case (tokens[0])
       "write": begin
-        axil_write(AXIL_ADDR_W'(tb_pkg::hex_value(tokens[1])),
-                   AXIL_DATA_W'(tb_pkg::hex_value(tokens[2])));
+        axil_write(AXIL_ADDR_W'(tb_pkg::hex_value(tokens[1])), AXIL_DATA_W'(tb_pkg::hex_value(
+                   tokens[2])));
       end
       "read": begin
         value = AXIL_DATA_W'(tb_pkg::hex_value(tokens[2]));
         mask  = AXIL_DATA_W'(tb_pkg::hex_value(tokens[3]));
         axil_read(AXIL_ADDR_W'(tb_pkg::hex_value(tokens[1])), data, resp);
-        tb_pkg::check(resp == RESP_OKAY, $sformatf("host.txt line %0d: read response %0d", line,
-                                                     resp));
+        tb_pkg::check(resp == RESP_OKAY, $sformatf(
+                      "host.txt command %0d: read response %0d", line, resp));
         tb_pkg::check((data & mask) == (value & mask), $sformatf(
-                      "host.txt line %0d: read %s gave %08h, expected %08h mask %08h", line,
-                      tokens[1], data, value, mask));
+                      "host.txt command %0d: read %s gave %08h, expected %08h mask %08h",
+                      line,
+                      tokens[1],
+                      data,
+                      value,
+                      mask
+                      ));
       end
       "load": load_image(tokens[1]);
       "wait_load": wait_load();
@@ -171,7 +164,7 @@ module tb_host
         tb_pkg::reset_request = tb_pkg::dec_value(tokens[1]);
         wait (tb_pkg::reset_request == 0);
       end
-      default: tb_pkg::fail($sformatf("host.txt line %0d: unknown command %s", line, tokens[0]));
+      default: tb_pkg::fail($sformatf("host.txt command %0d: unknown command %s", line, tokens[0]));
     endcase
   endtask
 
@@ -190,10 +183,10 @@ module tb_host
     @(negedge clk);
     foreach (tb_pkg::tc.host.lines[n]) begin
       if (tb_pkg::tc.host.lines[n].size() != 1 + arguments_of(tb_pkg::tc.host.lines[n][0])) begin
-        tb_pkg::fail($sformatf("host.txt line %0d: wrong number of fields", n));
+        tb_pkg::fail($sformatf("host.txt command %0d: wrong number of fields", n + 1));
         continue;
       end
-      run_command(tb_pkg::tc.host.lines[n], n);
+      run_command(tb_pkg::tc.host.lines[n], n + 1);
     end
     tb_pkg::host_done = 1;
   end

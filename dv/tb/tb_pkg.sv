@@ -77,7 +77,9 @@ package tb_pkg;
       fd = $fopen(path, "r");
       found = fd != 0;
       if (!found) return;
-      while ($fgets(line, fd) > 0) begin
+      while ($fgets(
+          line, fd
+      ) > 0) begin
         split(line, tokens);
         if (tokens.size() == 0) continue;
         if (tokens[0].len() > 0 && tokens[0][0] == "#") continue;
@@ -115,8 +117,8 @@ package tb_pkg;
     int z;
     int mb;
     int nb;
-    int block_row[$];
-    int block_col[$];
+    int block_row  [$];
+    int block_col  [$];
     int block_shift[$];
 
     // Syndrome bits of a correction, one word per block row
@@ -133,32 +135,6 @@ package tb_pkg;
       return (z >= 64) ? '1 : ((64'd1 << z) - 64'd1);
     endfunction
   endclass
-
-  // Base matrix from the header and the ordering of a configuration image
-  function automatic code_item image_code(input text_file image);
-    code_item code;
-    word_t header;
-    word_t beat;
-    int beats;
-    logic [15:0] entry;
-    if (image.lines.size() < 28) return null;
-    header = hex_value(image.lines[0][0]);
-    code = new();
-    code.z = int'(header[23:17]);
-    code.mb = int'(header[27:24]);
-    code.nb = int'(header[32:28]);
-    beats = int'(header[43:40]);
-    for (int n = 0; n < 96; n++) begin
-      if (n / 8 >= beats) break;
-      beat = hex_value(image.lines[4+n/4][0]);
-      entry = beat[16*(n%4)+:16];
-      if (entry[15]) continue;
-      code.block_row.push_back(int'(entry[14:11]));
-      code.block_col.push_back(int'(entry[10:6]));
-      code.block_shift.push_back(int'(entry[5:0]));
-    end
-    return code;
-  endfunction
 
   // Record of a syndrome whose last beat was accepted
   typedef struct {
@@ -196,9 +172,10 @@ package tb_pkg;
     function new(input string case_folder);
       int slash;
       folder = case_folder;
-      name = folder;
-      slash = -1;
-      for (int i = 0; i < folder.len(); i++) if (folder[i] == "/" && i < folder.len() - 1) slash = i;
+      name   = folder;
+      slash  = -1;
+      for (int i = 0; i < folder.len(); i++)
+        if (folder[i] == "/" && i < folder.len() - 1) slash = i;
       if (slash >= 0) name = folder.substr(slash + 1, folder.len() - 1);
       if (name.len() > 0 && name[name.len()-1] == "/") name = name.substr(0, name.len() - 2);
       ok = 1;
@@ -239,7 +216,7 @@ package tb_pkg;
             have_seed = 1;
           end
           "max_cycles": begin
-            max_cycles = longint'(dec_value(text.lines[n][1]));
+            max_cycles  = longint'(dec_value(text.lines[n][1]));
             have_cycles = 1;
           end
           "check_bound": check_bound = dec_value(text.lines[n][1]) != 0;
@@ -293,7 +270,7 @@ package tb_pkg;
     endfunction
 
     function automatic void read_exports();
-      text_file text;
+      text_file   text;
       export_item item;
       text = open("export.txt", 1);
       foreach (text.lines[n]) begin
@@ -329,8 +306,14 @@ package tb_pkg;
           fail($sformatf("passes.txt: line %0d has %0d fields", n, text.lines[n].size()));
           continue;
         end
-        key = pass_key(int'(hex_value(text.lines[n][0])), text.lines[n][1] == "VN",
-                       int'(hex_value(text.lines[n][2])));
+        key = pass_key(
+            int'(hex_value(
+                text.lines[n][0]
+            )),
+            text.lines[n][1] == "VN",
+            int'(hex_value(
+                text.lines[n][2]))
+        );
         if (!pass_offset.exists(key)) pass_offset[key] = dec_value(text.lines[n][3]);
       end
 
@@ -351,7 +334,7 @@ package tb_pkg;
       code_item code;
       text = open(file, 0);
       if (!text.found) return null;
-      code = new();
+      code   = new();
       code.z = 0;
       foreach (text.lines[n]) begin
         if (text.lines[n].size() == 4 && text.lines[n][0] == "Z") begin
@@ -381,23 +364,12 @@ package tb_pkg;
       return code;
     endfunction
 
-    // The code a correction was decoded on, by bank and slot. A code file in the case folder
-    // comes first, otherwise the code of the last image the host loaded into that slot.
+    // The code a correction was decoded on, by bank and slot
     function automatic code_item code_for(input bit bank, input bit slot);
       string key;
-      code_item code;
       key = $sformatf("%0d_%0d", bank, slot);
-      code = read_code($sformatf("code_%0d_%0d.txt", bank, slot));
-      if (code == null) code = read_code($sformatf("code_%0d.txt", slot));
-      if (code != null) return code;
-      return codes.exists(key) ? codes[key] : null;
-    endfunction
-
-    function automatic void file_image_code(input bit bank, input bit slot, input code_item code);
-      string key;
-      key = $sformatf("%0d_%0d", bank, slot);
-      if (code == null) codes.delete(key);
-      else codes[key] = code;
+      if (!codes.exists(key)) codes[key] = read_code($sformatf("code_%0d_%0d.txt", bank, slot));
+      return codes[key];
     endfunction
 
     function automatic void read_all();
@@ -460,8 +432,11 @@ package tb_pkg;
         fail($sformatf("export line %0d: no correction for seq %04h", n, seq));
       end else begin
         check(received != export_skipped[seq], $sformatf(
-              "seq %04h: export %s, EXPORT_SKIPPED %0d", seq, received ? "sent" : "missing",
-              export_skipped[seq]));
+              "seq %04h: export %s, EXPORT_SKIPPED %0d",
+              seq,
+              received ? "sent" : "missing",
+              export_skipped[seq]
+              ));
       end
     end
   endfunction

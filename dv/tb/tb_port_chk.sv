@@ -55,74 +55,105 @@ module tb_port_chk
   // Stream stability, both directions
   a_cfg_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_cfg_tvalid && !s_cfg_tready |=> s_cfg_tvalid && $stable({s_cfg_tdata, s_cfg_tlast}))
+    s_cfg_tvalid && !s_cfg_tready |=> s_cfg_tvalid && $stable(
+      {s_cfg_tdata, s_cfg_tlast}
+  ))
   else tb_pkg::fail("configuration stream changed before it was accepted");
 
   a_syn_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_syn_tvalid && !s_syn_tready |=> s_syn_tvalid && $stable({s_syn_tdata, s_syn_tlast, s_syn_tuser}))
+    s_syn_tvalid && !s_syn_tready |=> s_syn_tvalid && $stable(
+      {s_syn_tdata, s_syn_tlast, s_syn_tuser}
+  ))
   else tb_pkg::fail("syndrome stream changed before it was accepted");
 
   a_cor_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_cor_tvalid && !m_cor_tready |=> m_cor_tvalid && $stable({m_cor_tdata, m_cor_tlast, m_cor_tuser}))
+    m_cor_tvalid && !m_cor_tready |=> m_cor_tvalid && $stable(
+      {m_cor_tdata, m_cor_tlast, m_cor_tuser}
+  ))
   else tb_pkg::fail("correction stream changed before it was accepted");
 
   a_post_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_post_tvalid && !m_post_tready |=> m_post_tvalid && $stable({m_post_tdata, m_post_tlast, m_post_tuser}))
+    m_post_tvalid && !m_post_tready |=> m_post_tvalid && $stable(
+      {m_post_tdata, m_post_tlast, m_post_tuser}
+  ))
   else tb_pkg::fail("export stream changed before it was accepted");
 
   // Known values on the outputs
   a_cor_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !$isunknown(m_cor_tvalid) && (!m_cor_tvalid || !$isunknown({m_cor_tdata, m_cor_tlast, m_cor_tuser})))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      m_cor_tvalid
+  ) && (!m_cor_tvalid || !$isunknown(
+      {m_cor_tdata, m_cor_tlast, m_cor_tuser}
+  )))
   else tb_pkg::fail("correction stream carries X");
 
   a_post_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !$isunknown(m_post_tvalid) && (!m_post_tvalid || !$isunknown({m_post_tdata, m_post_tlast, m_post_tuser})))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      m_post_tvalid
+  ) && (!m_post_tvalid || !$isunknown(
+      {m_post_tdata, m_post_tlast, m_post_tuser}
+  )))
   else tb_pkg::fail("export stream carries X");
 
   a_ready_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !$isunknown({s_cfg_tready, s_syn_tready, s_axil_awready, s_axil_wready, s_axil_arready, irq}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {s_cfg_tready, s_syn_tready, s_axil_awready, s_axil_wready, s_axil_arready, irq}
+  ))
   else tb_pkg::fail("a ready output or irq is X");
 
   // AXI4-Lite channel stability
   a_aw_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable({s_axil_awaddr, s_axil_awprot}))
+    s_axil_awvalid && !s_axil_awready |=> s_axil_awvalid && $stable(
+      {s_axil_awaddr, s_axil_awprot}
+  ))
   else tb_pkg::fail("AW changed before it was accepted");
 
   a_w_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable({s_axil_wdata, s_axil_wstrb}))
+    s_axil_wvalid && !s_axil_wready |=> s_axil_wvalid && $stable(
+      {s_axil_wdata, s_axil_wstrb}
+  ))
   else tb_pkg::fail("W changed before it was accepted");
 
   a_ar_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable({s_axil_araddr, s_axil_arprot}))
+    s_axil_arvalid && !s_axil_arready |=> s_axil_arvalid && $stable(
+      {s_axil_araddr, s_axil_arprot}
+  ))
   else tb_pkg::fail("AR changed before it was accepted");
 
   a_b_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp))
+    s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ))
   else tb_pkg::fail("B changed before it was accepted");
 
   a_r_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable({s_axil_rdata, s_axil_rresp}))
+    s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      {s_axil_rdata, s_axil_rresp}
+  ))
   else tb_pkg::fail("R changed before it was accepted");
 
   a_b_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !$isunknown(s_axil_bvalid) && (!s_axil_bvalid || !$isunknown(s_axil_bresp)))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      s_axil_bvalid
+  ) && (!s_axil_bvalid || !$isunknown(
+      s_axil_bresp
+  )))
   else tb_pkg::fail("B carries X");
 
   a_r_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !$isunknown(s_axil_rvalid) && (!s_axil_rvalid || !$isunknown({s_axil_rdata, s_axil_rresp})))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      s_axil_rvalid
+  ) && (!s_axil_rvalid || !$isunknown(
+      {s_axil_rdata, s_axil_rresp}
+  )))
   else tb_pkg::fail("R carries X");
 
   // Responses only for requests that were accepted
@@ -154,8 +185,7 @@ module tb_port_chk
   else tb_pkg::fail("B response without an accepted write");
 
   a_r_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    s_axil_rvalid |-> ar_count != r_count)
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> ar_count != r_count)
   else tb_pkg::fail("R response without an accepted read");
 
   // Reset: nothing is offered or accepted while rst_n is low, every input port is ready in
@@ -164,11 +194,25 @@ module tb_port_chk
   assert property (@(posedge clk)
     !rst_n |-> !(s_axil_awready || s_axil_wready || s_axil_bvalid || s_axil_arready ||
                  s_axil_rvalid || s_cfg_tready || s_syn_tready || m_cor_tvalid || m_post_tvalid))
-  else tb_pkg::fail("a ready or valid output is high during reset");
+  else
+    tb_pkg::fail($sformatf(
+                 "cycle %0d in reset: awready %b wready %b bvalid %b arready %b rvalid %b cfg_tready %b syn_tready %b cor_tvalid %b post_tvalid %b",
+                 tb_pkg::cycle,
+                 s_axil_awready,
+                 s_axil_wready,
+                 s_axil_bvalid,
+                 s_axil_arready,
+                 s_axil_rvalid,
+                 s_cfg_tready,
+                 s_syn_tready,
+                 m_cor_tvalid,
+                 m_post_tvalid
+                 ));
 
   a_ready_after_reset :
-  assert property (@(posedge clk)
-    $rose(rst_n) |-> s_axil_awready && s_axil_wready && s_axil_arready && s_syn_tready && s_cfg_tready)
+  assert property (@(posedge clk) $rose(
+      rst_n
+  ) |-> s_axil_awready && s_axil_wready && s_axil_arready && s_syn_tready && s_cfg_tready)
   else tb_pkg::fail("an input port is not ready in the first cycle after reset");
 
 endmodule

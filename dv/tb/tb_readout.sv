@@ -86,7 +86,7 @@ module tb_readout
         beat++;
         if (s_syn_tlast) begin
           packet.accepted = tb_pkg::cycle;
-          packet.budget = budget;
+          packet.budget   = budget;
           tb_pkg::syndrome_log.push_back(packet);
           beat = 0;
         end

@@ -261,10 +261,14 @@ module tb_top #(
   // Watchdog
   always @(posedge clk) begin
     if (tb_pkg::tc != null && tb_pkg::cycle >= tb_pkg::tc.max_cycles) begin
-      finish_test($sformatf("watchdog: %0d cycles, %0d of %0d corrections, %0d of %0d exports",
-                            tb_pkg::cycle, tb_pkg::corrections_received,
-                            tb_pkg::tc.expected.size(), tb_pkg::exports_received,
-                            tb_pkg::tc.exports.size()));
+      finish_test($sformatf(
+                  "watchdog: %0d cycles, %0d of %0d corrections, %0d of %0d exports",
+                  tb_pkg::cycle,
+                  tb_pkg::corrections_received,
+                  tb_pkg::tc.expected.size(),
+                  tb_pkg::exports_received,
+                  tb_pkg::tc.exports.size()
+                  ));
     end
   end
 
@@ -272,14 +276,15 @@ module tb_top #(
   // period catches anything extra
   initial begin
     wait (tb_pkg::host_done);
-    while (tb_pkg::corrections_received < tb_pkg::tc.expected.size() ||
-           !tb_pkg::exports_complete())
+    while (tb_pkg::corrections_received < tb_pkg::tc.expected.size() || !tb_pkg::exports_complete())
     @(negedge clk);
     repeat (DRAIN_CYCLES) @(negedge clk);
 
     tb_pkg::check(tb_pkg::corrections_received == tb_pkg::tc.expected.size(), $sformatf(
-                  "%0d corrections received, %0d expected", tb_pkg::corrections_received,
-                  tb_pkg::tc.expected.size()));
+                  "%0d corrections received, %0d expected",
+                  tb_pkg::corrections_received,
+                  tb_pkg::tc.expected.size()
+                  ));
     tb_pkg::check_exports();
     tb_pkg::check(tb_pkg::syndrome_log.size() == 0, $sformatf(
                   "%0d accepted syndromes got no correction", tb_pkg::syndrome_log.size()));

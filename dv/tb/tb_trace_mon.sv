@@ -6,10 +6,10 @@ module tb_trace_mon
     input logic clk,
     input logic rst_n,
 
-    input logic [SLOTS-1:0]            fin_valid,
-    input logic [SLOTS-1:0][COL_W-1:0] fin_col,
-    input logic [ ITER_W-1:0]          fin_iter,
-    input logic [SLOTS-1:0][ ZMAX-1:0] fin_hd,
+    input logic [ SLOTS-1:0]            fin_valid,
+    input logic [ SLOTS-1:0][COL_W-1:0] fin_col,
+    input logic [ITER_W-1:0]            fin_iter,
+    input logic [ SLOTS-1:0][ ZMAX-1:0] fin_hd,
 
     input logic              dec_start,
     input logic [ SEQ_W-1:0] dec_seq,
@@ -30,8 +30,10 @@ module tb_trace_mon
     tb_pkg::code_item code;
     foreach (tb_pkg::syndrome_log[n]) begin
       if (tb_pkg::syndrome_log[n].seq == decode_seq) begin
-        code = tb_pkg::tc.code_for(1'b0, tb_pkg::syndrome_log[n].slot);
-        if (code != null) return code.lane_mask();
+        for (int bank = 0; bank < 2; bank++) begin
+          code = tb_pkg::tc.code_for(bank[0], tb_pkg::syndrome_log[n].slot);
+          if (code != null) return code.lane_mask();
+        end
       end
     end
     return '1;
@@ -56,8 +58,11 @@ module tb_trace_mon
             tb_pkg::fail($sformatf("seq %04h: decode start not in decodes.txt", seq));
           end else begin
             tb_pkg::check(d0 - tb_pkg::traffic_start == tb_pkg::tc.decode_start[seq], $sformatf(
-                          "seq %04h: d0 at traffic cycle %0d, expected %0d", seq,
-                          d0 - tb_pkg::traffic_start, tb_pkg::tc.decode_start[seq]));
+                          "seq %04h: d0 at traffic cycle %0d, expected %0d",
+                          seq,
+                          d0 - tb_pkg::traffic_start,
+                          tb_pkg::tc.decode_start[seq]
+                          ));
           end
         end
       end
@@ -67,12 +72,15 @@ module tb_trace_mon
         if (!active || stopped) begin
           tb_pkg::fail($sformatf("pass %s started outside a decode", key));
         end else if (!tb_pkg::tc.pass_offset.exists(key)) begin
-          tb_pkg::fail($sformatf("pass %s at offset %0d is not in passes.txt", key,
-                                 tb_pkg::cycle - d0));
+          tb_pkg::fail($sformatf(
+                       "pass %s at offset %0d is not in passes.txt", key, tb_pkg::cycle - d0));
         end else begin
           tb_pkg::check(tb_pkg::cycle - d0 == longint'(tb_pkg::tc.pass_offset[key]), $sformatf(
-                        "pass %s starts at offset %0d, expected %0d", key, tb_pkg::cycle - d0,
-                        tb_pkg::tc.pass_offset[key]));
+                        "pass %s starts at offset %0d, expected %0d",
+                        key,
+                        tb_pkg::cycle - d0,
+                        tb_pkg::tc.pass_offset[key]
+                        ));
         end
       end
 
@@ -89,9 +97,10 @@ module tb_trace_mon
           end else if (!tb_pkg::tc.hd.exists(key)) begin
             tb_pkg::fail($sformatf("column %s finalized but not in hd.txt", key));
           end else begin
-            tb_pkg::check((fin_hd[k] & lanes) == (tb_pkg::tc.hd[key] & lanes), $sformatf(
-                          "hd %s: %016h, expected %016h", key, fin_hd[k] & lanes,
-                          tb_pkg::tc.hd[key] & lanes));
+            tb_pkg::check(
+                (fin_hd[k] & lanes) == (tb_pkg::tc.hd[key] & lanes), $sformatf(
+                "hd %s: %016h, expected %016h", key, fin_hd[k] & lanes, tb_pkg::tc.hd[key] & lanes
+                ));
           end
         end
       end

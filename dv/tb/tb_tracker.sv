@@ -44,8 +44,12 @@ module tb_tracker
     tb_pkg::word_t mask;
     code = tb_pkg::tc.code_for(status[ST_BANK], status[ST_SLOT]);
     if (code == null) begin
-      tb_pkg::fail($sformatf("seq %04h: converged, but no code file for bank %0d slot %0d",
-                             record.seq, status[ST_BANK], status[ST_SLOT]));
+      tb_pkg::fail($sformatf(
+                   "seq %04h: converged, but no code file for bank %0d slot %0d",
+                   record.seq,
+                   status[ST_BANK],
+                   status[ST_SLOT]
+                   ));
       return;
     end
     code.syndrome_of(cols, rows);
@@ -53,7 +57,11 @@ module tb_tracker
     for (int r = 0; r < code.mb; r++) begin
       tb_pkg::check((rows[r] & mask) == (record.rows[r] & mask), $sformatf(
                     "seq %04h: converged but He != s in block row %0d (He %016h, s %016h)",
-                    record.seq, r, rows[r] & mask, record.rows[r] & mask));
+                    record.seq,
+                    r,
+                    rows[r] & mask,
+                    record.rows[r] & mask
+                    ));
     end
   endfunction
 
@@ -75,13 +83,18 @@ module tb_tracker
     tb_pkg::check(beat_seq == expected.seq[SEQ_W-1:0], $sformatf(
                   "correction %0d: seq %04h, expected %04h", index, beat_seq, expected.seq));
     for (int c = 0; c < tb_pkg::COLS; c++) begin
-      tb_pkg::check(cols[c] == expected.cols[c], $sformatf(
-                    "seq %04h column %0d: %016h, expected %016h", expected.seq, c, cols[c],
-                    expected.cols[c]));
+      tb_pkg::check(
+          cols[c] == expected.cols[c], $sformatf(
+          "seq %04h column %0d: %016h, expected %016h", expected.seq, c, cols[c], expected.cols[c]
+          ));
     end
     tb_pkg::check((status & expected.mask) == (expected.status & expected.mask), $sformatf(
-                  "seq %04h status %016h, expected %016h mask %016h", expected.seq, status,
-                  expected.status, expected.mask));
+                  "seq %04h status %016h, expected %016h mask %016h",
+                  expected.seq,
+                  status,
+                  expected.status,
+                  expected.mask
+                  ));
 
     if (tb_pkg::syndrome_log.size() == 0) begin
       tb_pkg::fail($sformatf("seq %04h: correction without an accepted syndrome", expected.seq));
@@ -89,23 +102,34 @@ module tb_tracker
     end
     record = tb_pkg::syndrome_log.pop_front();
     tb_pkg::check(record.seq == expected.seq, $sformatf(
-                  "correction %0d: belongs to syndrome %04h, expected seq %04h", index, record.seq,
-                  expected.seq));
+                  "correction %0d: belongs to syndrome %04h, expected seq %04h",
+                  index,
+                  record.seq,
+                  expected.seq
+                  ));
 
     // CYCLES and LATE from the measured age at first offer
     age = first_offer - record.accepted;
     cycles = age > longint'(CYCLES_MAX) ? CYCLES_MAX : int'(age);
-    tb_pkg::check(int'(status[ST_CYCLES_LSB+:CYCLES_W]) == cycles, $sformatf(
-                  "seq %04h: CYCLES %0d, measured %0d", expected.seq,
-                  status[ST_CYCLES_LSB+:CYCLES_W], cycles));
+    tb_pkg::check(
+        int'(status[ST_CYCLES_LSB+:CYCLES_W]) == cycles, $sformatf(
+        "seq %04h: CYCLES %0d, measured %0d", expected.seq, status[ST_CYCLES_LSB+:CYCLES_W], cycles
+        ));
     tb_pkg::check(status[ST_LATE] == (age > longint'(record.budget)), $sformatf(
-                  "seq %04h: LATE %0d at age %0d, budget %0d", expected.seq, status[ST_LATE], age,
-                  record.budget));
+                  "seq %04h: LATE %0d at age %0d, budget %0d",
+                  expected.seq,
+                  status[ST_LATE],
+                  age,
+                  record.budget
+                  ));
 
     if (tb_pkg::tc.check_bound) begin
       tb_pkg::check(last_beat - record.accepted <= longint'(record.budget), $sformatf(
-                    "seq %04h: last beat %0d cycles after the syndrome, budget %0d", expected.seq,
-                    last_beat - record.accepted, record.budget));
+                    "seq %04h: last beat %0d cycles after the syndrome, budget %0d",
+                    expected.seq,
+                    last_beat - record.accepted,
+                    record.budget
+                    ));
     end
 
     tb_pkg::export_skipped[expected.seq] = status[ST_EXPORT_SKIPPED];
@@ -127,8 +151,11 @@ module tb_tracker
       if (m_cor_tvalid && m_cor_tready) begin
         if (beat == 0) beat_seq = m_cor_tuser[SEQ_W-1:0];
         tb_pkg::check(m_cor_tuser[SEQ_W-1:0] == beat_seq, $sformatf(
-                      "correction beat %0d: tuser seq %04h, first beat had %04h", beat,
-                      m_cor_tuser[SEQ_W-1:0], beat_seq));
+                      "correction beat %0d: tuser seq %04h, first beat had %04h",
+                      beat,
+                      m_cor_tuser[SEQ_W-1:0],
+                      beat_seq
+                      ));
         tb_pkg::check(m_cor_tlast == (beat == STATUS_BEAT), $sformatf(
                       "seq %04h beat %0d: tlast %0d", beat_seq, beat, m_cor_tlast));
         tb_pkg::check(m_cor_tuser[SEQ_W] == (beat == STATUS_BEAT), $sformatf(

@@ -1,7 +1,7 @@
 // Single-port RAM wrapper, one read or write per cycle, registered read data
 module cbp_ram_1p #(
-    parameter int unsigned DEPTH = 32,
-    parameter int unsigned WIDTH = 64,
+    parameter  int unsigned DEPTH  = 32,
+    parameter  int unsigned WIDTH  = 64,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -37,14 +37,14 @@ module cbp_ram_1p #(
       end
     end
   end else if (DEPTH <= 64) begin : g_macro
-    logic [  PADDED_W-1:0] wdata_padded;
+    logic [    PADDED_W-1:0] wdata_padded;
     // The padding bits of the last macro column are never read
     // verilator lint_off UNUSEDSIGNAL
-    logic [  PADDED_W-1:0] rdata_padded;
+    logic [    PADDED_W-1:0] rdata_padded;
     // verilator lint_on UNUSEDSIGNAL
     logic [MACRO_ADDR_W-1:0] macro_addr;
-    logic                  read_enable;
-    logic                  write_enable;
+    logic                    read_enable;
+    logic                    write_enable;
 
     assign wdata_padded = PADDED_W'(wdata);
     assign macro_addr   = MACRO_ADDR_W'(addr);

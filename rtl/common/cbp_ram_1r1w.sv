@@ -1,8 +1,8 @@
 // Two-port RAM wrapper, one read and one write per cycle, registered read data.
 // A read of the address written in the same cycle returns the old word.
 module cbp_ram_1r1w #(
-    parameter int unsigned DEPTH = 32,
-    parameter int unsigned WIDTH = 64,
+    parameter  int unsigned DEPTH  = 32,
+    parameter  int unsigned WIDTH  = 64,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,

@@ -141,7 +141,7 @@ module cbp_bank_mgr
     end
   end
 
-  // Code parameters and maps carry no control state and are written only with the commit.
+  // Code parameters and column maps change only with a commit
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       code   <= '0;

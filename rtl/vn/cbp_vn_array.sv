@@ -298,9 +298,9 @@ module cbp_vn_array
     share_sum = '0;
     unused_sum = '0;
     for (int k = 0; k < SLOTS; k++) begin
-      share_sum += CYCLE_SHARE_W'(bank_share[k]);
+      share_sum += CYCLE_SHARE_W'($signed(bank_share[k]));
       if (weight_q2.unused[k]) begin
-        unused_sum += CYCLE_SHARE_W'(bank_share[k]);
+        unused_sum += CYCLE_SHARE_W'($signed(bank_share[k]));
       end
     end
     cycle_share_q  <= share_sum;

@@ -817,10 +817,10 @@ module tb_cn_array;
     if (check_at.num() != 0 || c2v_at.num() != 0) begin
       $fatal(1, "%0d check results and %0d c2v words never compared", check_at.num(), c2v_at.num());
     end
-    $display({"tb_cn_array: PASS, %0d checks over %0d decodes, %0d passes, %0d check results, ",
-              "%0d ready waits, %0d back-to-back rows, %0d stale passes, %0d resets, %0d cycles"},
-               check_count, decodes, pass_count, result_count, tight_count, repeat_count,
-               stale_count, reset_count, cycle);
+    $write("tb_cn_array: PASS, %0d checks over %0d decodes, %0d passes, %0d check results, ",
+           check_count, decodes, pass_count, result_count);
+    $display("%0d ready waits, %0d back-to-back rows, %0d stale passes, %0d resets, %0d cycles",
+             tight_count, repeat_count, stale_count, reset_count, cycle);
     $finish;
   end
 

@@ -1,0 +1,411 @@
+#!/usr/bin/env python3
+"""Draws the lines of the mutant table and picks each one's fault."""
+
+import argparse
+import csv
+import re
+import subprocess
+import sys
+import tempfile
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+TABLE = Path(__file__).resolve().parent / "table.tsv"
+UNITS = ["csr", "ingress", "msg", "cn", "vn", "ctrl", "sel", "egress"]
+PER_CLASS = 15
+RANDOM_WORD = "calamander"
+COLUMNS = ["id", "unit", "file", "line", "class", "operator", "test", "in_ci", "waiver", "old",
+           "new"]
+
+# Test of each file. Lines of the rotator and of the check-node array have a unit testbench,
+# every other file names the top-level case that exercises it hardest.
+UNIT_TESTS = {
+    "rtl/msg/cbp_rotator.sv": "dv/unit/rotator",
+}
+FOLDER_TESTS = {
+    "rtl/cn": "dv/unit/cn_array",
+}
+CASE_TESTS = {
+    "rtl/csr/cbp_csr.sv": "settings_during_decode",
+    "rtl/csr/cbp_bank_mgr.sv": "table_checks",
+    "rtl/csr/cbp_cfg_loader.sv": "table_checks",
+    "rtl/csr/cbp_crc32.sv": "table_checks",
+    "rtl/csr/cbp_sched_builder.sv": "short_orderings",
+    "rtl/ingress/cbp_ingress.sv": "tag_errors",
+    "rtl/msg/cbp_msg_store.sv": "back_to_back",
+    "rtl/vn/cbp_vn_array.sv": "back_to_back",
+    "rtl/vn/cbp_vn_bank.sv": "back_to_back",
+    "rtl/vn/cbp_vn_update.sv": "solutions_legs",
+    "rtl/ctrl/cbp_iter_ctrl.sv": "short_orderings",
+    "rtl/ctrl/cbp_deadline.sv": "deadline_cutoff",
+    "rtl/ctrl/cbp_sched_fetch.sv": "short_orderings",
+    "rtl/sel/cbp_relay_sel.sv": "solutions_legs",
+    "rtl/egress/cbp_egress.sv": "tracker_stall",
+    "rtl/egress/cbp_export_buf.sv": "export_backpressure",
+}
+
+# A line that names one of these goes to the case built around it instead of its file's case
+KEYWORD_TESTS = [
+    ("RELAY", "solutions_legs"),
+    ("cut_off", "deadline_cutoff"),
+]
+
+# Names that mark a control signal, matched against the words of an assignment target
+CONTROL_WORDS = {
+    "state", "valid", "ready", "count", "cnt", "busy", "done", "pending", "ptr", "epoch", "iter",
+    "leg", "legs", "age", "beat", "phase", "stall", "start", "stop", "last", "first", "take",
+    "enable", "en", "flag", "err", "error", "full", "empty", "wait", "idle", "req", "ack", "grant",
+    "load", "swap", "run", "issue", "cut", "cutoff", "conv", "converged", "hold", "free", "skip",
+    "tvalid", "tready", "tlast", "we", "wr", "rd", "sel", "active", "pass", "step", "restart",
+}
+
+SKIP_START = re.compile(
+    r"^\s*(?:(?:logic|wire|reg|bit|input|output|inout|localparam|parameter|module|endmodule|"
+    r"import|typedef|genvar|function|endfunction|task|endtask|begin|for|endcase|endgenerate|"
+    r"generate|default)\b|end\b(?!\s+else)|`|\)|\(|//|cbp_\w+_if\b)")
+# The reset test is left out because any fault in it stops every test at once
+RESET_TEST = re.compile(r"^\s*if\s*\(\s*!\s*rst_n\s*\)\s*(begin)?\s*$")
+BIT_DECL = re.compile(r"^\s*(?:input|output)?\s*(?:var\s+)?(?:logic|wire|reg|bit)\s+"
+                      r"((?:\w+\s*,\s*)*\w+)\s*[;,)]?\s*(?://.*)?$")
+TARGET = re.compile(r"^\s*(?:assign\s+)?([A-Za-z_][\w\.\[\]:+\-\s']*?)\s*(<=|=)(?!=)")
+
+
+def code_part(text):
+    return text.split("//", 1)[0]
+
+
+def matching_paren(text, open_index):
+    depth = 0
+    for index in range(open_index, len(text)):
+        if text[index] == "(":
+            depth += 1
+        elif text[index] == ")":
+            depth -= 1
+            if depth == 0:
+                return index
+    return -1
+
+
+def nonblocking_end(code):
+    """End index of the assignment operator of `lhs <= rhs`, or 0 if the line is no such statement."""
+    index = code.find("<=")
+    if index < 0 or code.lstrip().startswith(("if", "else", "assign", "case")):
+        return 0
+    if re.match(r"^\s*[A-Za-z_][^()=;?<>]*$", code[:index]):
+        return index + 2
+    return 0
+
+
+# Operators, in their fixed order. Each takes the code part of a line and returns the mutated
+# code part, or None when it does not apply. Each changes the first place it applies.
+
+def op_invert_condition(code, context):
+    match = re.search(r"\bif\s*\(", code)
+    if not match:
+        return None
+    open_index = match.end() - 1
+    close_index = matching_paren(code, open_index)
+    if close_index < 0:
+        return None
+    inner = code[open_index + 1:close_index]
+    return code[:open_index] + "(!(" + inner + "))" + code[close_index + 1:]
+
+
+def op_logic_and_or(code, context):
+    match = re.search(r"&&|\|\|", code)
+    if not match:
+        return None
+    swap = "||" if match.group() == "&&" else "&&"
+    return code[:match.start()] + swap + code[match.end():]
+
+
+def op_equal_not_equal(code, context):
+    match = re.search(r"(?<![=!<>])(==|!=)(?!=)", code)
+    if not match:
+        return None
+    swap = "!=" if match.group() == "==" else "=="
+    return code[:match.start()] + swap + code[match.end():]
+
+
+def op_relational_bound(code, context):
+    start = nonblocking_end(code)
+    pattern = re.compile(r"(?<![<>=!\-])(<=|>=|<|>)(?![<>=])")
+    for match in pattern.finditer(code, start):
+        token = match.group()
+        swap = {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}[token]
+        return code[:match.start()] + swap + code[match.end():]
+    return None
+
+
+def op_increment_decrement(code, context):
+    if "+ 1'b1" not in code:
+        return None
+    return code.replace("+ 1'b1", "- 1'b1", 1)
+
+
+def in_cast_width(code, position):
+    """True when position lies in a parenthesized width that a cast (`(W - 1)'(x)`) follows."""
+    depth = 0
+    for index in range(position, len(code)):
+        if code[index] == "(":
+            depth += 1
+        elif code[index] == ")":
+            if depth == 0:
+                return code[index + 1:index + 2] == "'"
+            depth -= 1
+    return False
+
+
+def op_add_subtract(code, context):
+    match = next((found for found in re.finditer(r" ([+-]) ", code)
+                  if not in_cast_width(code, found.start())), None)
+    if not match:
+        return None
+    swap = " - " if match.group(1) == "+" else " + "
+    return code[:match.start()] + swap + code[match.end():]
+
+
+def op_constant_flip(code, context):
+    match = re.search(r"1'b[01]", code)
+    if not match:
+        return None
+    swap = "1'b1" if match.group() == "1'b0" else "1'b0"
+    return code[:match.start()] + swap + code[match.end():]
+
+
+def op_drop_negation(code, context):
+    match = re.search(r"~|!(?!=)", code)
+    if not match:
+        return None
+    return code[:match.start()] + code[match.end():]
+
+
+def op_index_swap(code, context):
+    match = re.search(r"\[([01])\]", code)
+    if not match:
+        return None
+    swap = "[1]" if match.group(1) == "0" else "[0]"
+    return code[:match.start()] + swap + code[match.end():]
+
+
+def op_bitwise_and_or(code, context):
+    match = re.search(r" ([&|]) ", code)
+    if not match:
+        return None
+    swap = " | " if match.group(1) == "&" else " & "
+    return code[:match.start()] + swap + code[match.end():]
+
+
+def op_negate_flag(code, context):
+    match = re.match(r"^(\s*)(\w+)(\s*<=\s*)(.+?);(\s*)$", code)
+    if not match or match.group(2) not in context["bits"] or re.fullmatch(r"1'b[01]", match.group(4)):
+        return None
+    return f"{match.group(1)}{match.group(2)}{match.group(3)}!({match.group(4)});{match.group(5)}"
+
+
+OPERATORS = [
+    ("invert_condition", op_invert_condition),
+    ("logic_and_or", op_logic_and_or),
+    ("equal_not_equal", op_equal_not_equal),
+    ("relational_bound", op_relational_bound),
+    ("increment_decrement", op_increment_decrement),
+    ("add_subtract", op_add_subtract),
+    ("constant_flip", op_constant_flip),
+    ("drop_negation", op_drop_negation),
+    ("index_swap", op_index_swap),
+    ("bitwise_and_or", op_bitwise_and_or),
+    ("negate_flag", op_negate_flag),
+]
+
+
+def one_bit_names(lines):
+    names = set()
+    for text in lines:
+        match = BIT_DECL.match(text)
+        if match:
+            names.update(name.strip() for name in match.group(1).split(","))
+    return names
+
+
+def target_words(code):
+    match = TARGET.match(code)
+    if not match:
+        return None, set()
+    target = match.group(1).strip()
+    base = re.match(r"\w+", target).group()
+    words = set()
+    for name in re.findall(r"[A-Za-z_]\w*", re.sub(r"\[.*?\]", "", target)):
+        words.update(part for part in name.lower().split("_") if part)
+    return base, words
+
+
+def classify(code, bits):
+    """Control: a condition, or an assignment to a 1-bit signal or a signal named as control."""
+    if re.search(r"\b(if|case|casez|unique)\b\s*\(", code) or re.search(r"\bcase\b", code):
+        return "control"
+    base, words = target_words(code)
+    if base is None:
+        return "datapath"
+    if base in bits or words & CONTROL_WORDS:
+        return "control"
+    return "datapath"
+
+
+def applicable(code, context):
+    return [name for name, operator in OPERATORS if operator(code, context) is not None]
+
+
+def candidates():
+    rows = []
+    for unit in UNITS:
+        for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+            lines = path.read_text().splitlines()
+            context = {"bits": one_bit_names(lines)}
+            relative = str(path.relative_to(ROOT))
+            for number, text in enumerate(lines, start=1):
+                code = code_part(text)
+                if not code.strip() or SKIP_START.match(code) or RESET_TEST.match(code):
+                    continue
+                if not applicable(code, context):
+                    continue
+                rows.append({
+                    "unit": unit,
+                    "file": relative,
+                    "line": number,
+                    "class": classify(code, context["bits"]),
+                    "text": text,
+                    "context": context,
+                })
+    return rows
+
+
+def shuffled(keys, word):
+    """Orders keys with GNU shuf fed by a fixed random source."""
+    with tempfile.NamedTemporaryFile("w", suffix=".txt", delete=False) as handle:
+        handle.write("\n".join(keys) + "\n")
+        name = handle.name
+    command = f"shuf --random-source=<(yes {word}) {name}"
+    output = subprocess.run(["bash", "-c", command], check=True, capture_output=True,
+                            text=True).stdout
+    Path(name).unlink()
+    return output.split()
+
+
+def pick_operator(row, index):
+    """Tries the operators in list order, starting at the row's index modulo the list length."""
+    code = code_part(row["text"])
+    comment = row["text"][len(code):]
+    for step in range(len(OPERATORS)):
+        name, operator = OPERATORS[(index + step) % len(OPERATORS)]
+        mutated = operator(code, row["context"])
+        if mutated is not None and mutated != code:
+            return name, mutated + comment
+    raise RuntimeError(f"no operator applies to {row['file']}:{row['line']}")
+
+
+def test_of(path, text):
+    if path in UNIT_TESTS:
+        return UNIT_TESTS[path]
+    folder = str(Path(path).parent)
+    if folder in FOLDER_TESTS:
+        return FOLDER_TESTS[folder]
+    for word, case in KEYWORD_TESTS:
+        if word in code_part(text):
+            return "dv/tests/cases/" + case
+    return "dv/tests/cases/" + CASE_TESTS[path]
+
+
+def draw(pool, taken, per_class, word):
+    """Takes one control and one datapath line of every unit first, then fills each class."""
+    order = {}
+    for kind in ("control", "datapath"):
+        keys = [f"{row['file']}:{row['line']}" for row in pool if row["class"] == kind]
+        order[kind] = shuffled(keys, word)
+    by_key = {f"{row['file']}:{row['line']}": row for row in pool}
+
+    chosen = []
+    count = {"control": 0, "datapath": 0}
+
+    def take(key):
+        chosen.append(by_key[key])
+        taken.add(key)
+        count[by_key[key]["class"]] += 1
+
+    for unit in UNITS:
+        for kind in ("control", "datapath"):
+            if count[kind] >= per_class:
+                continue
+            for key in order[kind]:
+                if key not in taken and by_key[key]["unit"] == unit:
+                    take(key)
+                    break
+    for kind in ("control", "datapath"):
+        for key in order[kind]:
+            if count[kind] >= per_class:
+                break
+            if key not in taken:
+                take(key)
+    return chosen
+
+
+def read_table():
+    with TABLE.open(newline="") as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(rows):
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=COLUMNS, delimiter="\t",
+                                quoting=csv.QUOTE_MINIMAL, lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--add", type=int, default=0,
+                        help="append this many rows per class to the existing table")
+    parser.add_argument("--list", action="store_true",
+                        help="print the candidate counts per unit and class and stop")
+    args = parser.parse_args()
+
+    pool = candidates()
+    if args.list:
+        for unit in UNITS:
+            control = sum(1 for row in pool if row["unit"] == unit and row["class"] == "control")
+            datapath = sum(1 for row in pool if row["unit"] == unit and row["class"] == "datapath")
+            print(f"{unit:8} control {control:4} datapath {datapath:4}")
+        return 0
+
+    if TABLE.exists() and not args.add:
+        sys.exit(f"{TABLE.relative_to(ROOT)} exists: the lines are drawn once, use --add to extend")
+    existing = read_table() if TABLE.exists() else []
+    taken = {f"{row['file']}:{row['line']}" for row in existing}
+    per_class = args.add if existing else PER_CLASS
+    # A later draw uses its own random source so that it never repeats the first order
+    word = RANDOM_WORD if not existing else f"{RANDOM_WORD}-{len(existing)}"
+
+    rows = list(existing)
+    for row in draw(pool, taken, per_class, word):
+        index = len(rows)
+        operator, new_text = pick_operator(row, index)
+        rows.append({
+            "id": f"m{index + 1:02d}",
+            "unit": row["unit"],
+            "file": row["file"],
+            "line": row["line"],
+            "class": row["class"],
+            "operator": operator,
+            "test": test_of(row["file"], row["text"]),
+            "in_ci": "no",
+            "waiver": "",
+            "old": row["text"],
+            "new": new_text,
+        })
+    write_table(rows)
+    print(f"{len(rows) - len(existing)} rows drawn, {len(rows)} in {TABLE.relative_to(ROOT)}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

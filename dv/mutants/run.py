@@ -1,0 +1,275 @@
+#!/usr/bin/env python3
+"""Applies each mutant of the table to a copy of the RTL and runs its test against it."""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import re
+import shutil
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402  pylint: disable=wrong-import-position
+
+TABLE = Path(__file__).resolve().parent / "table.tsv"
+WATCHDOG = Path(__file__).resolve().parent / "cbp_mutant_watchdog.sv"
+OUT = ROOT / "build" / "mutants"
+CASE_BUILD = "default"
+MAX_WAIVED = 2
+
+# The unit watchdog allows this many times the simulated time of the unmutated run
+WATCHDOG_FACTOR = 4
+WATCHDOG_MARGIN = 1000
+
+BUILD_TIMEOUT = 1800
+RUN_TIMEOUT = 900
+
+
+class Outcome:
+    def __init__(self, row, status, detail=""):
+        self.row = row
+        self.status = status
+        self.detail = detail
+
+    @property
+    def killed(self):
+        return self.status == "killed"
+
+    def line(self):
+        where = f"{self.row['file']}:{self.row['line']}"
+        text = f"{self.row['id']} {self.row['unit']:7} {where:34} {self.status.upper()}"
+        return f"{text} {self.detail}".rstrip()
+
+
+def read_table():
+    with TABLE.open(newline="") as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def test_kind(test):
+    """Returns ("unit", name) or ("case", name) for a test column."""
+    if test.startswith("dv/unit/"):
+        return "unit", test.split("/")[-1]
+    if test.startswith("dv/tests/cases/"):
+        return "case", test.split("/")[-1]
+    raise ValueError(f"unknown test {test}")
+
+
+def prepare_copy(folder):
+    """Copies rtl/ into folder and links dv/ so that the file lists resolve from there."""
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", folder / "rtl")
+    (folder / "dv").symlink_to(ROOT / "dv")
+
+
+def apply_mutant(folder, row):
+    """Replaces the drawn line in the copy. Returns an error text or an empty string."""
+    path = folder / row["file"]
+    if not path.exists():
+        return "line gone: file missing"
+    lines = path.read_text().split("\n")
+    number = int(row["line"])
+    note = ""
+    if not (0 < number <= len(lines) and lines[number - 1] == row["old"]):
+        # Edits above the line move it; the line itself is still there if its text is unique
+        places = [index for index, text in enumerate(lines, start=1) if text == row["old"]]
+        if len(places) != 1:
+            return "line gone"
+        note = f"moved to line {places[0]}"
+        number = places[0]
+    lines[number - 1] = row["new"]
+    path.write_text("\n".join(lines))
+    return note
+
+
+def build_command(kind, name, obj, jobs):
+    command = run_tests.VERILATOR + ["--build-jobs", str(jobs), "-Mdir", str(obj)]
+    if kind == "unit":
+        bind = obj.parent / "watchdog_bind.sv"
+        bind.write_text(f"bind tb_{name} cbp_mutant_watchdog watchdog ();\n")
+        return command + ["--top-module", f"tb_{name}", "-f", f"dv/unit/{name}/files.f",
+                          str(WATCHDOG), str(bind)]
+    return command + ["--top-module", "tb_top"] + run_tests.BUILD_PARAMS[CASE_BUILD] + [
+        "-f", "rtl/cbp.f", "-f", "rtl/cbp_chk.f", "-f", "dv/tb/files.f"]
+
+
+def build(folder, kind, name, jobs):
+    """Builds the test against the RTL copy in folder. Returns (binary, error text)."""
+    obj = folder / "obj"
+    obj.mkdir(parents=True, exist_ok=True)
+    top = f"tb_{name}" if kind == "unit" else "tb_top"
+    code, output = run_tests.run(build_command(kind, name, obj, jobs), folder / "build.log",
+                                 BUILD_TIMEOUT, cwd=folder)
+    if code == -1:
+        return None, "build timeout"
+    if code != 0:
+        return None, f"build error: {run_tests.last_error(output)}"
+    return obj / f"V{top}", ""
+
+
+def run_test(binary, folder, kind, name, watchdog):
+    """Runs the built test. Returns (status, detail, simulated end time of a unit run)."""
+    if kind == "unit":
+        command = [str(binary), "+verilator+rand+reset+2", "+verilator+seed+1",
+                   f"+watchdog={watchdog}"]
+    else:
+        case = OUT / "cases" / CASE_BUILD / name
+        command = [str(binary), f"+case={case}", "+verilator+rand+reset+2",
+                   f"+verilator+seed+{run_tests.settings_seed(case)}"]
+    code, output = run_tests.run(command, folder / "run.log", RUN_TIMEOUT, cwd=folder)
+    end = re.findall(r"watchdog: end at (\d+)", output)
+    end_time = int(end[-1]) if end else 0
+    if code == -1:
+        return "timeout", f"no end within {RUN_TIMEOUT} s", end_time
+    if kind == "unit":
+        passed = code == 0 and "PASS" in output and "FAIL" not in output
+    else:
+        results = [line for line in output.splitlines() if line.startswith(f"{name}: ")]
+        passed = code == 0 and bool(results) and results[-1].startswith(f"{name}: PASS")
+    if passed:
+        return "passed", "", end_time
+    if "watchdog" in output:
+        return "failed", "watchdog", end_time
+    return "failed", run_tests.last_error(output), end_time
+
+
+def reference_build(key, jobs):
+    """Builds the unmutated RTL for one unit testbench or for the top-level testbench."""
+    kind, name = ("case", "top") if key == "top" else ("unit", key)
+    folder = OUT / "reference" / key
+    prepare_copy(folder)
+    binary, error = build(folder, kind, name, jobs)
+    return binary, (f"unmutated {error}" if binary is None else "")
+
+
+def reference_run(test, built, generated):
+    """Runs one test on the unmutated RTL. Returns (error text, watchdog limit)."""
+    kind, name = test_kind(test)
+    binary, error = built.result()
+    if binary is None:
+        return error, 0
+    if kind == "case":
+        error = generated.result()
+        if error:
+            return error, 0
+    folder = binary.parent.parent / "runs" / name
+    folder.mkdir(parents=True, exist_ok=True)
+    status, detail, end_time = run_test(binary, folder, kind, name, 0)
+    if status != "passed":
+        return f"test fails on the unmutated RTL: {detail}", 0
+    return "", WATCHDOG_FACTOR * end_time + WATCHDOG_MARGIN
+
+
+def mutant(row, reference, jobs):
+    kind, name = test_kind(row["test"])
+    folder = OUT / row["id"]
+    prepare_copy(folder)
+    note = apply_mutant(folder, row)
+    if note.startswith("line gone"):
+        return Outcome(row, "line gone", note[len("line gone"):].strip(": "))
+    binary, error = build(folder, kind, name, jobs)
+    if binary is None:
+        status = "timeout" if error == "build timeout" else "build error"
+        return Outcome(row, status, error)
+    error, limit = reference.result()
+    if error:
+        return Outcome(row, "not run", error)
+    status, detail, _ = run_test(binary, folder, kind, name, limit)
+    if status == "failed":
+        return Outcome(row, "killed", ", ".join(part for part in (detail, note) if part))
+    if status == "passed":
+        if row["waiver"]:
+            return Outcome(row, "waived", row["waiver"])
+        return Outcome(row, "survived", note)
+    return Outcome(row, status, detail)
+
+
+def generate_case(name):
+    out = OUT / "cases" / CASE_BUILD
+    log = OUT / "logs" / f"case_{name}.log"
+    code, output = run_tests.run([sys.executable, "-m", "dv.model.cases", "--out", str(out),
+                                  "--only", name, "--build", CASE_BUILD], log,
+                                 run_tests.GENERATE_TIMEOUT)
+    if code != 0 or not (out / name / "host.txt").exists():
+        return f"case generation failed: {run_tests.last_error(output)}"
+    return ""
+
+
+def select(rows, args):
+    chosen = rows
+    if args.ids:
+        wanted = set(args.ids.split(","))
+        unknown = wanted - {row["id"] for row in rows}
+        if unknown:
+            sys.exit(f"unknown ids: {', '.join(sorted(unknown))}")
+        chosen = [row for row in chosen if row["id"] in wanted]
+    if args.unit:
+        chosen = [row for row in chosen if row["unit"] == args.unit]
+    if args.ci:
+        chosen = [row for row in chosen if row["in_ci"] == "yes"]
+    return chosen
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--ids", help="comma-separated row ids")
+    parser.add_argument("--unit", help="rows of one unit folder")
+    parser.add_argument("--ci", action="store_true", help="rows marked in_ci")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    args = parser.parse_args()
+
+    rows = read_table()
+    waived = [row["id"] for row in rows if row["waiver"]]
+    if len(waived) > MAX_WAIVED:
+        sys.exit(f"{len(waived)} waived rows ({', '.join(waived)}), at most {MAX_WAIVED} allowed")
+    chosen = select(rows, args)
+    if not chosen:
+        print("no mutant selected")
+        print("0 passed, 1 failed")
+        return 1
+
+    OUT.mkdir(parents=True, exist_ok=True)
+    tests = sorted({row["test"] for row in chosen})
+    cases = sorted({test_kind(test)[1] for test in tests if test_kind(test)[0] == "case"})
+    build_jobs = max(1, args.jobs // min(args.jobs, len(chosen) + len(tests)))
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        generated = {name: pool.submit(generate_case, name) for name in cases}
+        keys = sorted({"top" if kind == "case" else name
+                       for kind, name in (test_kind(test) for test in tests)})
+        built = {key: pool.submit(reference_build, key, build_jobs) for key in keys}
+        references = {}
+        for test in tests:
+            kind, name = test_kind(test)
+            key = "top" if kind == "case" else name
+            references[test] = pool.submit(reference_run, test, built[key], generated.get(name))
+        futures = [pool.submit(mutant, row, references[row["test"]], build_jobs) for row in chosen]
+
+        for test in tests:
+            error, _ = references[test].result()
+            if error:
+                print(f"reference {test}: {error}", flush=True)
+        outcomes = []
+        for future in futures:
+            outcomes.append(future.result())
+            print(outcomes[-1].line(), flush=True)
+
+    outcomes.sort(key=lambda outcome: outcome.row["id"])
+    with (OUT / "results.tsv").open("w") as handle:
+        for outcome in outcomes:
+            handle.write(f"{outcome.row['id']}\t{outcome.status}\t{outcome.detail}\n")
+
+    passed = sum(outcome.killed for outcome in outcomes)
+    failed = len(outcomes) - passed
+    blocking = [outcome for outcome in outcomes if not outcome.killed and outcome.status != "waived"]
+    print(f"{passed} passed, {failed} failed")
+    return 1 if blocking else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
