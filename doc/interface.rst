@@ -704,7 +704,9 @@ pass's last issue cycle is ``f = v_B + c_B − 1``. The next check-node pass sta
 ``a_1' = f + L_VN``.
 
 Opening pass. ``a_1 = d0 + D_INIT``. After a restart decided at ``e + 7`` the restart's pass starts
-in ``a_1 = e + 17``.
+in ``a_1 = e + 17``. The initialization sweep of the variable state runs in cycles ``d0 + 1`` to
+``d0 + 3`` and a restart's sweep in ``e + 8`` to ``e + 10``. No slot command issues in those
+cycles.
 
 A stop is decided in cycle ``e + 7`` of the check that ends the decode, or in the cycle the
 deadline denies an iteration. The variable-node pass in flight is then dropped and has no
