@@ -13,8 +13,11 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 cd "$root"
 # abc can hang on a long TMPDIR
 export TMPDIR=/tmp
+# The RAM wrappers map large arrays onto the ASAP7 register-file macros under SYNTHESIS, so
+# the macro models are read with the design
+macros="syn/models/fakeregfile_32x46.sv syn/models/fakeregfile_64x64.sv"
 yosys -q -l "$log" -p "
-read_slang -f rtl/cbp.f --top cbp_top $params
+read_slang -f rtl/cbp.f $macros --top cbp_top $params
 hierarchy -check -top cbp_top
 proc
 flatten

@@ -1,6 +1,9 @@
 // Simulated-time watchdog for mutant runs of the unit testbenches
 module cbp_mutant_watchdog;
 
+  timeunit 1ps;
+  timeprecision 1ps;
+
   longint unsigned limit;
 
   // A limit of zero leaves the run unbounded, which the unmutated reference run uses

@@ -19,6 +19,7 @@ WATCHDOG = Path(__file__).resolve().parent / "cbp_mutant_watchdog.sv"
 OUT = ROOT / "build" / "mutants"
 CASE_BUILD = "default"
 MAX_WAIVED = 2
+OPTIMIZE = False
 
 # The unit watchdog allows this many times the simulated time of the unmutated run
 WATCHDOG_FACTOR = 4
@@ -26,6 +27,11 @@ WATCHDOG_MARGIN = 1000
 
 BUILD_TIMEOUT = 1800
 RUN_TIMEOUT = 900
+
+# The C++ of a mutant build is compiled without optimization because a build of the top-level
+# testbench then takes minutes instead of a quarter of an hour. The model behaves the same.
+QUICK_COMPILE = ["-CFLAGS", "-O0", "-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS", "OPT_SLOW=-O0",
+                 "-MAKEFLAGS", "OPT_GLOBAL=-O0"]
 
 
 class Outcome:
@@ -67,28 +73,62 @@ def prepare_copy(folder):
     (folder / "dv").symlink_to(ROOT / "dv")
 
 
+def squeeze(text):
+    return " ".join(text.split())
+
+
+def find_line(lines, row):
+    """Finds the drawn line in the current file. Returns (line number, note) or (0, "")."""
+    number = int(row["line"])
+    here = lines[number - 1] if 0 < number <= len(lines) else None
+    if here == row["old"]:
+        return number, ""
+    # Edits above the line move it and reformatting realigns it, but its text is still there
+    places = [index for index, text in enumerate(lines, start=1) if text == row["old"]]
+    if len(places) == 1:
+        return places[0], f"moved to line {places[0]}"
+    if here is not None and squeeze(here) == squeeze(row["old"]):
+        return number, "realigned"
+    places = [index for index, text in enumerate(lines, start=1)
+              if squeeze(text) == squeeze(row["old"])]
+    if len(places) == 1:
+        return places[0], f"realigned, moved to line {places[0]}"
+    return 0, ""
+
+
 def apply_mutant(folder, row):
-    """Replaces the drawn line in the copy. Returns an error text or an empty string."""
+    """Replaces the drawn line in the copy. Returns a note, which starts with "line gone" when
+    the line is no longer in the file."""
     path = folder / row["file"]
     if not path.exists():
         return "line gone: file missing"
     lines = path.read_text().split("\n")
-    number = int(row["line"])
-    note = ""
-    if not (0 < number <= len(lines) and lines[number - 1] == row["old"]):
-        # Edits above the line move it; the line itself is still there if its text is unique
-        places = [index for index, text in enumerate(lines, start=1) if text == row["old"]]
-        if len(places) != 1:
-            return "line gone"
-        note = f"moved to line {places[0]}"
-        number = places[0]
-    lines[number - 1] = row["new"]
+    number, note = find_line(lines, row)
+    if not number:
+        return "line gone"
+    if lines[number - 1] == row["old"]:
+        lines[number - 1] = row["new"]
+    else:
+        indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+        lines[number - 1] = indent + squeeze(row["new"])
     path.write_text("\n".join(lines))
     return note
 
 
+def apply_mutant_dry(row):
+    folder = OUT / "dry" / row["id"]
+    if folder.exists():
+        shutil.rmtree(folder)
+    (folder / row["file"]).parent.mkdir(parents=True)
+    shutil.copy(ROOT / row["file"], folder / row["file"])
+    note = apply_mutant(folder, row)
+    shutil.rmtree(folder)
+    return note
+
+
 def build_command(kind, name, obj, jobs):
-    command = run_tests.VERILATOR + ["--build-jobs", str(jobs), "-Mdir", str(obj)]
+    command = run_tests.VERILATOR + ([] if OPTIMIZE else QUICK_COMPILE) + [
+        "--build-jobs", str(jobs), "-Mdir", str(obj)]
     if kind == "unit":
         bind = obj.parent / "watchdog_bind.sv"
         bind.write_text(f"bind tb_{name} cbp_mutant_watchdog watchdog ();\n")
@@ -221,7 +261,13 @@ def main():
     parser.add_argument("--unit", help="rows of one unit folder")
     parser.add_argument("--ci", action="store_true", help="rows marked in_ci")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--dry-run", action="store_true",
+                        help="apply each mutant to a copy and stop before building")
+    parser.add_argument("--optimize", action="store_true",
+                        help="compile the C++ with the optimization of make test")
     args = parser.parse_args()
+    global OPTIMIZE  # pylint: disable=global-statement
+    OPTIMIZE = args.optimize
 
     rows = read_table()
     waived = [row["id"] for row in rows if row["waiver"]]
@@ -234,6 +280,14 @@ def main():
         return 1
 
     OUT.mkdir(parents=True, exist_ok=True)
+    if args.dry_run:
+        gone = 0
+        for row in chosen:
+            note = apply_mutant_dry(row)
+            gone += note.startswith("line gone")
+            print(f"{row['id']} {row['file']}:{row['line']} {note or 'applies'}")
+        return 1 if gone else 0
+
     tests = sorted({row["test"] for row in chosen})
     cases = sorted({test_kind(test)[1] for test in tests if test_kind(test)[0] == "case"})
     build_jobs = max(1, args.jobs // min(args.jobs, len(chosen) + len(tests)))

@@ -158,6 +158,7 @@ module tb_host
       "idle": repeat (tb_pkg::dec_value(tokens[1])) @(negedge clk);
       "start": begin
         tb_pkg::traffic_start = tb_pkg::cycle;
+        tb_pkg::starts++;
       end
       "wait_done": wait_done();
       "reset": begin

@@ -96,6 +96,7 @@ package tb_pkg;
     int gap;
     int beats;
     int change;
+    int batch;
     word_t rows[ROWS];
   endclass
 
@@ -166,6 +167,8 @@ package tb_pkg;
     bit check_bound;
     bit exact_d0;
     bit export_exact;
+    longint stall_first;
+    longint stall_length;
 
     code_item codes[string];
 
@@ -201,9 +204,16 @@ package tb_pkg;
       check_bound = 0;
       exact_d0 = 0;
       export_exact = 1;
+      stall_first = 0;
+      stall_length = 0;
       have_seed = 0;
       have_cycles = 0;
       foreach (text.lines[n]) begin
+        if (text.lines[n].size() == 3 && text.lines[n][0] == "cor_stall") begin
+          stall_first  = longint'(dec_value(text.lines[n][1]));
+          stall_length = longint'(dec_value(text.lines[n][2]));
+          continue;
+        end
         if (text.lines[n].size() != 2) begin
           fail($sformatf("settings.txt: bad line %0d", n));
           continue;
@@ -234,8 +244,14 @@ package tb_pkg;
     function automatic void read_syndromes();
       text_file text;
       syndrome_item item;
-      text = open("syndromes.txt", 1);
+      int batch;
+      text  = open("syndromes.txt", 1);
+      batch = 0;
       foreach (text.lines[n]) begin
+        if (text.lines[n].size() == 1 && text.lines[n][0] == "batch") begin
+          batch++;
+          continue;
+        end
         if (text.lines[n].size() != 5 + ROWS) begin
           fail($sformatf("syndromes.txt: line %0d has %0d fields", n, text.lines[n].size()));
           continue;
@@ -246,6 +262,7 @@ package tb_pkg;
         item.gap = dec_value(text.lines[n][2]);
         item.beats = dec_value(text.lines[n][3]);
         item.change = dec_value(text.lines[n][4]);
+        item.batch = batch;
         for (int r = 0; r < ROWS; r++) item.rows[r] = hex_value(text.lines[n][5+r]);
         syndromes.push_back(item);
       end
@@ -295,7 +312,7 @@ package tb_pkg;
           continue;
         end
         for (int c = 0; c < COLS; c++) begin
-          key = hd_key(int'(hex_value(text.lines[n][0])), int'(hex_value(text.lines[n][1])), c);
+          key = hd_key(int'(hex_value(text.lines[n][0])), dec_value(text.lines[n][1]), c);
           if (!hd.exists(key)) hd[key] = hex_value(text.lines[n][2+c]);
         end
       end
@@ -306,14 +323,8 @@ package tb_pkg;
           fail($sformatf("passes.txt: line %0d has %0d fields", n, text.lines[n].size()));
           continue;
         end
-        key = pass_key(
-            int'(hex_value(
-                text.lines[n][0]
-            )),
-            text.lines[n][1] == "VN",
-            int'(hex_value(
-                text.lines[n][2]))
-        );
+        key = pass_key(int'(hex_value(text.lines[n][0])), text.lines[n][1] == "VN",
+                       dec_value(text.lines[n][2]));
         if (!pass_offset.exists(key)) pass_offset[key] = dec_value(text.lines[n][3]);
       end
 
@@ -324,7 +335,7 @@ package tb_pkg;
             fail($sformatf("decodes.txt: line %0d has %0d fields", n, text.lines[n].size()));
             continue;
           end
-          decode_start[int'(hex_value(text.lines[n][0]))] = longint'(hex_value(text.lines[n][1]));
+          decode_start[int'(hex_value(text.lines[n][0]))] = longint'(dec_value(text.lines[n][1]));
         end
       end
     endfunction
@@ -395,6 +406,7 @@ package tb_pkg;
   case_data tc;
   longint cycle = 0;
   longint traffic_start = -1;
+  int starts = 0;
   syndrome_record_t syndrome_log[$];
   int unsigned corrections_received = 0;
   int unsigned exports_received = 0;

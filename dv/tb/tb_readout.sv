@@ -29,29 +29,36 @@ module tb_readout
     s_syn_tuser  = '0;
   end
 
-  // Driver
+  // Driver, one batch of syndromes.txt per start command
   initial begin
     tb_pkg::syndrome_item item;
     longint next_cycle;
     logic [SYN_USER_W-1:0] user;
-    wait (tb_pkg::traffic_start >= 0);
-    next_cycle = tb_pkg::traffic_start;
-    foreach (tb_pkg::tc.syndromes[n]) begin
-      item = tb_pkg::tc.syndromes[n];
-      while (tb_pkg::cycle < next_cycle + longint'(item.gap)) @(negedge clk);
-      user = {item.slot, item.seq[SEQ_W-1:0]};
-      for (int b = 0; b < item.beats; b++) begin
-        s_syn_tvalid = 1'b1;
-        s_syn_tdata  = (b < tb_pkg::ROWS) ? item.rows[b] : '0;
-        s_syn_tlast  = b == item.beats - 1;
-        s_syn_tuser  = user;
-        if (item.change >= 0 && b >= item.change) s_syn_tuser[0] = ~user[0];
-        do @(posedge clk); while (!s_syn_tready);
-        next_cycle = tb_pkg::cycle + 1;
-        @(negedge clk);
+    int batch;
+    batch = 0;
+    wait (tb_pkg::tc != null);
+    forever begin
+      wait (tb_pkg::starts > batch);
+      next_cycle = tb_pkg::traffic_start;
+      foreach (tb_pkg::tc.syndromes[n]) begin
+        item = tb_pkg::tc.syndromes[n];
+        if (item.batch != batch) continue;
+        while (tb_pkg::cycle < next_cycle + longint'(item.gap)) @(negedge clk);
+        user = {item.slot, item.seq[SEQ_W-1:0]};
+        for (int b = 0; b < item.beats; b++) begin
+          s_syn_tvalid = 1'b1;
+          s_syn_tdata  = (b < tb_pkg::ROWS) ? item.rows[b] : '0;
+          s_syn_tlast  = b == item.beats - 1;
+          s_syn_tuser  = user;
+          if (item.change >= 0 && b >= item.change) s_syn_tuser[0] = ~user[0];
+          do @(posedge clk); while (!s_syn_tready);
+          next_cycle = tb_pkg::cycle + 1;
+          @(negedge clk);
+        end
+        s_syn_tvalid = 1'b0;
+        s_syn_tlast  = 1'b0;
       end
-      s_syn_tvalid = 1'b0;
-      s_syn_tlast  = 1'b0;
+      batch++;
     end
   end
 

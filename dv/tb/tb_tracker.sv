@@ -27,6 +27,10 @@ module tb_tracker
     forever begin
       @(negedge clk);
       m_cor_tready = percent >= 100 || ($urandom % 100) < percent;
+      if (tb_pkg::traffic_start >= 0 &&
+          tb_pkg::cycle - tb_pkg::traffic_start >= tb_pkg::tc.stall_first &&
+          tb_pkg::cycle - tb_pkg::traffic_start < tb_pkg::tc.stall_first + tb_pkg::tc.stall_length)
+        m_cor_tready = 1'b0;
     end
   end
 

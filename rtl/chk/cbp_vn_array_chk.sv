@@ -5,27 +5,27 @@ module cbp_vn_array_chk
     input logic clk,
     input logic rst_n,
 
-    input cbp_cmd_t                           cmd_cmd,
-    input cbp_sweep_t                         cmd_sweep,
-    input logic       [EPOCH_W-1:0]           cmd_epoch,
-    input logic       [  Z_W-1:0]             code_z,
-    input cbp_cmd_t                           sum_cmd,
-    input logic       [SLOTS-1:0][ZMAX-1:0][MSG_W-1:0] sum_c2v,
-    input cbp_cmd_t                           var_cmd,
-    input logic       [SLOTS-1:0][ZMAX-1:0][POST_W-1:0] var_total,
-    input logic       [SLOTS-1:0][ZMAX-1:0]   var_hd,
+    input cbp_cmd_t                                       cmd_cmd,
+    input cbp_sweep_t                                     cmd_sweep,
+    input logic       [EPOCH_W-1:0]                       cmd_epoch,
+    input logic       [    Z_W-1:0]                       code_z,
+    input cbp_cmd_t                                       sum_cmd,
+    input logic       [  SLOTS-1:0][ZMAX-1:0][ MSG_W-1:0] sum_c2v,
+    input cbp_cmd_t                                       var_cmd,
+    input logic       [  SLOTS-1:0][ZMAX-1:0][POST_W-1:0] var_total,
+    input logic       [  SLOTS-1:0][ZMAX-1:0]             var_hd,
 
-    input logic                               sweep_request,
-    input logic       [SLOTS-1:0]             request,
-    input logic       [SLOTS-1:0]             a_sum,
-    input logic       [SLOTS-1:0]             a_fin,
-    input logic                               a_sweep,
-    input logic       [SLOTS-1:0][WORD_W-1:0] a_word,
-    input logic       [SLOTS-1:0]             b_fin_write,
-    input logic                               b_sweep_write,
-    input logic       [SLOTS-1:0][WORD_W-1:0] b_word,
-    input logic       [EPOCH_W-1:0]           b_epoch,
-    input logic       [SLOTS-1:0][ZMAX-1:0][POST_W-1:0] b_post
+    input logic                                       sweep_request,
+    input logic [  SLOTS-1:0]                         request,
+    input logic [  SLOTS-1:0]                         a_sum,
+    input logic [  SLOTS-1:0]                         a_fin,
+    input logic                                       a_sweep,
+    input logic [  SLOTS-1:0][WORD_W-1:0]             a_word,
+    input logic [  SLOTS-1:0]                         b_fin_write,
+    input logic                                       b_sweep_write,
+    input logic [  SLOTS-1:0][WORD_W-1:0]             b_word,
+    input logic [EPOCH_W-1:0]                         b_epoch,
+    input logic [  SLOTS-1:0][  ZMAX-1:0][POST_W-1:0] b_post
 );
 
   localparam int unsigned COUNT_W = 4;
@@ -43,7 +43,11 @@ module cbp_vn_array_chk
     @(posedge clk) disable iff (!rst_n)
     cmd_sweep.valid && cmd_sweep.word == word
     |=> cmd_sweep.valid && cmd_sweep.word == word + 1'b1
-        && cmd_sweep.kind == $past(cmd_sweep.kind) && cmd_sweep.epoch == $past(cmd_sweep.epoch);
+        && cmd_sweep.kind == $past(
+        cmd_sweep.kind
+    ) && cmd_sweep.epoch == $past(
+        cmd_sweep.epoch
+    );
   endproperty
 
   a_sweep_word1 :
@@ -56,7 +60,9 @@ module cbp_vn_array_chk
 
   a_sweep_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd_sweep.valid && cmd_sweep.word != '0 |-> $past(cmd_sweep.valid))
+      cmd_sweep.valid && cmd_sweep.word != '0 |-> $past(
+      cmd_sweep.valid
+  ))
   else $error("sweep starts at a word other than 0");
 
   a_sweep_last :
@@ -71,17 +77,22 @@ module cbp_vn_array_chk
 
   // The prior port is never asked by a sweep and a finalize at once
   a_prior_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sweep_request |-> request == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_request |-> request == '0)
   else $error("finalize prior request meets a sweep");
 
   // The returned command is the issued one, three cycles later
   cbp_cmd_t cmd_delay[DELAY];
 
   always_ff @(posedge clk) begin
-    cmd_delay[0] <= cmd_cmd;
-    for (int i = 1; i < DELAY; i++) begin
-      cmd_delay[i] <= cmd_delay[i-1];
+    if (!rst_n) begin
+      for (int i = 0; i < DELAY; i++) begin
+        cmd_delay[i] <= '0;
+      end
+    end else begin
+      cmd_delay[0] <= cmd_cmd;
+      for (int i = 1; i < DELAY; i++) begin
+        cmd_delay[i] <= cmd_delay[i-1];
+      end
     end
   end
 
@@ -103,11 +114,17 @@ module cbp_vn_array_chk
     end
   end
 
+  // A stale command may come back without its valid bit, a current one always comes back
   a_sum_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (sum_cmd.valid && sum_cmd.pass == PASS_VN) || (cmd_delay[DELAY-1].valid
-          && cmd_delay[DELAY-1].pass == PASS_VN) |-> sum_matches)
+      sum_cmd.valid && sum_cmd.pass == PASS_VN |-> sum_matches)
   else $error("sum command is not the variable-node command issued %0d cycles before", DELAY);
+
+  a_sum_present :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_delay[DELAY-1].valid && cmd_delay[DELAY-1].pass == PASS_VN
+      && cmd_delay[DELAY-1].epoch == cmd_epoch |-> sum_matches)
+  else $error("current variable-node command issued %0d cycles before has no sum", DELAY);
 
   // Any lane of a slot holding the code outside the symmetric range
   function automatic logic msg_out(input logic [ZMAX-1:0][MSG_W-1:0] lanes);
@@ -140,17 +157,23 @@ module cbp_vn_array_chk
 
     a_post_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-        b_fin_write[k] || b_sweep_write |-> !post_out(b_post[k]))
+        b_fin_write[k] || b_sweep_write |-> !post_out(
+        b_post[k]
+    ))
     else $error("posterior of slot %0d outside +-%0d", k, POST_MAX);
 
     a_total_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-        var_cmd.valid && var_cmd.pass == PASS_CN |-> !post_out(var_total[k]))
+        var_cmd.valid && var_cmd.pass == PASS_CN |-> !post_out(
+        var_total[k]
+    ))
     else $error("total of slot %0d outside +-%0d", k, POST_MAX);
 
     a_idle_lane :
     assert property (@(posedge clk) disable iff (!rst_n)
-        var_cmd.valid && var_cmd.pass == PASS_CN |-> !idle_lane_set(var_total[k], var_hd[k], code_z))
+        var_cmd.valid && var_cmd.pass == PASS_CN |-> !idle_lane_set(
+        var_total[k], var_hd[k], code_z
+    ))
     else $error("idle lane of slot %0d is not zero", k);
 
     // Epoch rule
@@ -160,18 +183,19 @@ module cbp_vn_array_chk
     else $error("stale sum accepted in slot %0d", k);
 
     a_stale_fin :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        b_fin_write[k] |-> b_epoch == cmd_epoch)
+    assert property (@(posedge clk) disable iff (!rst_n) b_fin_write[k] |-> b_epoch == cmd_epoch)
     else $error("stale finalize written in slot %0d", k);
 
     a_fin_follows_sum :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        b_fin_write[k] |-> $past(a_fin[k]) && $past(a_word[k]) == b_word[k])
+    assert property (@(posedge clk) disable iff (!rst_n) b_fin_write[k] |-> $past(
+        a_fin[k]
+    ) && $past(
+        a_word[k]
+    ) == b_word[k])
     else $error("finalize in slot %0d without its last sum", k);
 
     a_fin_not_sweep :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        a_sweep |-> !a_sum[k])
+    assert property (@(posedge clk) disable iff (!rst_n) a_sweep |-> !a_sum[k])
     else $error("sum and sweep in one cycle in slot %0d", k);
 
     // Sums since the last finalize of each column: at least one, at most the column weight

@@ -5,16 +5,16 @@ module cbp_vn_bank_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                                              a_sum,
-    input logic                                              a_sweep,
-    input logic                                              b_fin_write,
-    input logic                                              b_sweep_write,
-    input logic [ZMAX-1:0][POST_W-1:0]                       b_mu,
-    input logic [ZMAX-1:0][POST_W-1:0]                       b_total,
-    input logic [BANK_WORDS-1:0][ZMAX-1:0][POST_W-1:0]       sigma_mem,
-    input logic [1:0][BANK_WORDS-1:0][ZMAX-1:0][POST_W-1:0]  post_mem,
-    input logic [BANK_WORDS-1:0][ZMAX-1:0][POST_W-1:0]       mu_mem,
-    input logic [BANK_WORDS-1:0][ZMAX-1:0][POST_W-1:0]       total_mem
+    input logic                                                          a_sum,
+    input logic                                                          a_sweep,
+    input logic                                                          b_fin_write,
+    input logic                                                          b_sweep_write,
+    input logic [      ZMAX-1:0][    POST_W-1:0]                         b_mu,
+    input logic [      ZMAX-1:0][    POST_W-1:0]                         b_total,
+    input logic [BANK_WORDS-1:0][      ZMAX-1:0][POST_W-1:0]             sigma_mem,
+    input logic [           1:0][BANK_WORDS-1:0][  ZMAX-1:0][POST_W-1:0] post_mem,
+    input logic [BANK_WORDS-1:0][      ZMAX-1:0][POST_W-1:0]             mu_mem,
+    input logic [BANK_WORDS-1:0][      ZMAX-1:0][POST_W-1:0]             total_mem
 );
 
   // The most negative code lies outside the symmetric saturation
@@ -66,12 +66,19 @@ module cbp_vn_bank_chk
 
   // Nothing changes without a live sum, finalize or sweep
   a_sigma_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) started && !a_sum && !a_sweep |=> $stable(sigma_mem))
+  assert property (@(posedge clk) disable iff (!rst_n) started && !a_sum && !a_sweep |=> $stable(
+      sigma_mem
+  ))
   else $error("column sums changed without a sum or sweep");
 
   a_state_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) started && !written
-      |=> $stable(post_mem) && $stable(mu_mem) && $stable(total_mem))
+  assert property (@(posedge clk) disable iff (!rst_n) started && !written |=> $stable(
+      post_mem
+  ) && $stable(
+      mu_mem
+  ) && $stable(
+      total_mem
+  ))
   else $error("posterior state changed without a finalize or sweep");
 
 endmodule

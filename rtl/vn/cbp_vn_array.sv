@@ -10,12 +10,12 @@ module cbp_vn_array
 ) (
     input logic           clk,
     input logic           rst_n,
-          cbp_cmd_if.unit   cmd,
-          cbp_prior_if.vn   prior,
-          cbp_var_if.vn     var_out,
-          cbp_sum_if.vn     sum,
-          cbp_post_if.vn    post,
-          cbp_trace_if.vn   trace
+          cbp_cmd_if.unit cmd,
+          cbp_prior_if.vn prior,
+          cbp_var_if.vn   var_out,
+          cbp_sum_if.vn   sum,
+          cbp_post_if.vn  post,
+          cbp_trace_if.vn trace
 );
 
   localparam int unsigned BANK_SHARE_W = PRIOR_W + $clog2(ZMAX);
@@ -38,13 +38,13 @@ module cbp_vn_array
   end
 
   // Prior requests, one cycle after issue
-  logic                           cmd_live;
-  logic       [      SLOTS-1:0]   request_q;
+  logic                               cmd_live;
+  logic       [SLOTS-1:0]             request_q;
   logic       [SLOTS-1:0][WORD_W-1:0] request_word_q;
-  logic       [      LEG_W-1:0]   request_leg_q;
-  cbp_sweep_t                     sweep_q1;
-  cbp_sweep_t                     sweep_q2;
-  cbp_sweep_t                     sweep_q3;
+  logic       [LEG_W-1:0]             request_leg_q;
+  cbp_sweep_t                         sweep_q1;
+  cbp_sweep_t                         sweep_q2;
+  cbp_sweep_t                         sweep_q3;
 
   assign cmd_live = cmd.cmd.valid && cmd.cmd.pass == PASS_VN && cmd.cmd.epoch == cmd.epoch;
 
@@ -89,14 +89,14 @@ module cbp_vn_array
   end
 
   // Stage A, three cycles after issue
-  logic                               sum_live;
-  logic                               a_sweep;
-  logic                               a_init;
-  logic       [      SLOTS-1:0]       a_sum;
-  logic       [      SLOTS-1:0]       a_fin;
-  logic       [      SLOTS-1:0]       a_present;
-  logic       [SLOTS-1:0][WORD_W-1:0] a_word;
-  logic       [ SLOTS-1:0][COL_W-1:0] a_col;
+  logic                         sum_live;
+  logic                         a_sweep;
+  logic                         a_init;
+  logic [SLOTS-1:0]             a_sum;
+  logic [SLOTS-1:0]             a_fin;
+  logic [SLOTS-1:0]             a_present;
+  logic [SLOTS-1:0][WORD_W-1:0] a_word;
+  logic [SLOTS-1:0][ COL_W-1:0] a_col;
 
   assign sum_live = sum.cmd.valid && sum.cmd.pass == PASS_VN && sum.cmd.epoch == cmd.epoch;
   assign a_sweep = sweep_q3.valid
@@ -121,19 +121,19 @@ module cbp_vn_array
   end
 
   // Stage B control
-  logic       [      SLOTS-1:0]        b_fin_q;
-  logic       [      SLOTS-1:0]        b_present_q;
-  logic       [      SLOTS-1:0]        b_unused_q;
-  logic       [SLOTS-1:0][WORD_W-1:0]  b_word_q;
-  logic       [ SLOTS-1:0][COL_W-1:0]  b_col_q;
-  logic                                b_sweep_q;
-  logic                                b_init_q;
-  logic                                b_first_q;
-  logic                                b_last_q;
-  logic                                b_parity_q;
-  logic                                b_mu_only_q;
-  logic       [    EPOCH_W-1:0]        b_epoch_q;
-  logic       [     ITER_W-1:0]        b_iter_q;
+  logic [  SLOTS-1:0]             b_fin_q;
+  logic [  SLOTS-1:0]             b_present_q;
+  logic [  SLOTS-1:0]             b_unused_q;
+  logic [  SLOTS-1:0][WORD_W-1:0] b_word_q;
+  logic [  SLOTS-1:0][ COL_W-1:0] b_col_q;
+  logic                           b_sweep_q;
+  logic                           b_init_q;
+  logic                           b_first_q;
+  logic                           b_last_q;
+  logic                           b_parity_q;
+  logic                           b_mu_only_q;
+  logic [EPOCH_W-1:0]             b_epoch_q;
+  logic [ ITER_W-1:0]             b_iter_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -154,8 +154,8 @@ module cbp_vn_array
       b_fin_q <= a_fin;
       b_present_q <= a_present;
       for (int k = 0; k < SLOTS; k++) begin
-        b_unused_q[k] <= a_init && a_present[k]
-            && !cmd.ctx.code.col_used[a_col[k][$clog2(NB_MAX)-1:0]];
+        b_unused_q[k] <= a_init && a_present[k] &&
+            !cmd.ctx.code.col_used[a_col[k][$clog2(NB_MAX)-1:0]];
       end
       b_word_q <= a_word;
       b_col_q <= a_col;
@@ -267,13 +267,13 @@ module cbp_vn_array
   weight_ctl_t weight_q3;
 
   always_comb begin
-    weight_b.share = |b_share;
-    weight_b.first = b_sweep_q && b_first_q;
+    weight_b.share  = |b_share;
+    weight_b.first  = b_sweep_q && b_first_q;
     weight_b.report = b_report;
-    weight_b.init = b_init_q;
+    weight_b.init   = b_init_q;
     weight_b.unused = b_unused_q;
-    weight_b.epoch = b_epoch_q;
-    weight_b.iter = b_iter_q;
+    weight_b.epoch  = b_epoch_q;
+    weight_b.iter   = b_iter_q;
   end
 
   always_ff @(posedge clk) begin
@@ -289,22 +289,25 @@ module cbp_vn_array
   end
 
   // Sum over the banks
+  logic signed [CYCLE_SHARE_W-1:0] cycle_share;
+  logic signed [CYCLE_SHARE_W-1:0] cycle_unused;
   logic signed [CYCLE_SHARE_W-1:0] cycle_share_q;
   logic signed [CYCLE_SHARE_W-1:0] cycle_unused_q;
 
-  always_ff @(posedge clk) begin
-    logic signed [CYCLE_SHARE_W-1:0] share_sum;
-    logic signed [CYCLE_SHARE_W-1:0] unused_sum;
-    share_sum = '0;
-    unused_sum = '0;
+  always_comb begin
+    cycle_share  = '0;
+    cycle_unused = '0;
     for (int k = 0; k < SLOTS; k++) begin
-      share_sum += CYCLE_SHARE_W'($signed(bank_share[k]));
+      cycle_share += CYCLE_SHARE_W'($signed(bank_share[k]));
       if (weight_q2.unused[k]) begin
-        unused_sum += CYCLE_SHARE_W'($signed(bank_share[k]));
+        cycle_unused += CYCLE_SHARE_W'($signed(bank_share[k]));
       end
     end
-    cycle_share_q  <= share_sum;
-    cycle_unused_q <= unused_sum;
+  end
+
+  always_ff @(posedge clk) begin
+    cycle_share_q  <= cycle_share;
+    cycle_unused_q <= cycle_unused;
   end
 
   // Pass accumulation and report
@@ -321,15 +324,15 @@ module cbp_vn_array
   logic        [ EPOCH_W-1:0] w_epoch_q;
 
   always_comb begin
-    weight_base = weight_q3.first ? '0 : weight_acc_q;
+    weight_base   = weight_q3.first ? '0 : weight_acc_q;
     weight_addend = weight_q3.share ? WEIGHT_W'(cycle_share_q) : '0;
-    weight_next = weight_base + weight_addend;
+    weight_next   = weight_base + weight_addend;
 
     // Columns without blocks never finalize and keep M equal to the prior, so their share from
     // the init sweep is added to every pass. One three-input add keeps it off a second carry.
-    pass_weight = weight_base + weight_addend + unused_acc_q;
+    pass_weight   = weight_base + weight_addend + unused_acc_q;
 
-    unused_next = unused_acc_q;
+    unused_next   = unused_acc_q;
     if (weight_q3.init) begin
       unused_next = (weight_q3.first ? '0 : unused_acc_q)
           + (weight_q3.share ? WEIGHT_W'(cycle_unused_q) : '0);
@@ -362,17 +365,17 @@ module cbp_vn_array
   logic unused_fields;
   assign unused_fields = ^{sweep_q3.leg, weight_q3.unused, cmd.ctx, cmd.colmap, sum.cmd};
 
-  assign post.w_valid = w_valid_q;
-  assign post.w_value = w_value_q;
-  assign post.w_iter = w_iter_q;
-  assign post.w_epoch = w_epoch_q;
+  assign post.w_valid  = w_valid_q;
+  assign post.w_value  = w_value_q;
+  assign post.w_iter   = w_iter_q;
+  assign post.w_epoch  = w_epoch_q;
 
   // Trace of every written posterior
   always_comb begin
     for (int k = 0; k < SLOTS; k++) begin
       trace.fin_valid[k] = b_fin_write[k] || (b_init_q && b_present_q[k]);
     end
-    trace.fin_col = b_col_q;
+    trace.fin_col  = b_col_q;
     trace.fin_iter = b_iter_q;
     trace.fin_post = b_post;
     for (int k = 0; k < SLOTS; k++) begin

@@ -15,39 +15,39 @@ module cbp_vn_bank
     input logic [ZMAX-1:0] lane_mask,
 
     // Check-node read
-    input  logic                         var_rd_valid,
-    input  logic [   WORD_W-1:0]         var_rd_word,
-    input  logic                         var_rd_parity,
-    output logic [     ZMAX-1:0][POST_W-1:0] var_total,
-    output logic [     ZMAX-1:0]         var_hd,
+    input  logic                          var_rd_valid,
+    input  logic [WORD_W-1:0]             var_rd_word,
+    input  logic                          var_rd_parity,
+    output logic [  ZMAX-1:0][POST_W-1:0] var_total,
+    output logic [  ZMAX-1:0]             var_hd,
 
     // Posterior read
-    input  logic                         post_rd_valid,
-    input  logic [   WORD_W-1:0]         post_rd_word,
-    input  logic                         post_rd_parity,
-    output logic [     ZMAX-1:0][POST_W-1:0] post_value,
-    output logic [     ZMAX-1:0]         post_hd,
+    input  logic                          post_rd_valid,
+    input  logic [WORD_W-1:0]             post_rd_word,
+    input  logic                          post_rd_parity,
+    output logic [  ZMAX-1:0][POST_W-1:0] post_value,
+    output logic [  ZMAX-1:0]             post_hd,
 
     // Stage A
-    input logic                          a_sum,
-    input logic                          a_fin,
-    input logic                          a_sweep,
-    input logic                          a_init,
-    input logic                          a_src_parity,
-    input logic                          a_present,
-    input logic [ WORD_W-1:0]            a_word,
-    input logic [   ZMAX-1:0][ MSG_W-1:0] a_c2v,
-    input logic [   ZMAX-1:0][PRIOR_W-1:0] a_prior,
-    input logic [   ZMAX-1:0][ STR_W-1:0] a_strength,
+    input logic                           a_sum,
+    input logic                           a_fin,
+    input logic                           a_sweep,
+    input logic                           a_init,
+    input logic                           a_src_parity,
+    input logic                           a_present,
+    input logic [WORD_W-1:0]              a_word,
+    input logic [  ZMAX-1:0][  MSG_W-1:0] a_c2v,
+    input logic [  ZMAX-1:0][PRIOR_W-1:0] a_prior,
+    input logic [  ZMAX-1:0][  STR_W-1:0] a_strength,
 
     // Stage B
-    input  logic                           b_fin_write,
-    input  logic                           b_sweep_write,
-    input  logic                           b_mu_only,
-    input  logic                           b_parity,
-    input  logic [WORD_W-1:0]              b_word,
-    input  logic                           b_share,
-    output logic [  ZMAX-1:0][POST_W-1:0]  b_post,
+    input  logic                          b_fin_write,
+    input  logic                          b_sweep_write,
+    input  logic                          b_mu_only,
+    input  logic                          b_parity,
+    input  logic [WORD_W-1:0]             b_word,
+    input  logic                          b_share,
+    output logic [  ZMAX-1:0][POST_W-1:0] b_post,
 
     // Weight share
     output logic signed [BANK_SHARE_W-1:0] share
@@ -63,7 +63,8 @@ module cbp_vn_bank
   lanes_t [BANK_WORDS-1:0] mu_mem;
   lanes_t [BANK_WORDS-1:0] total_mem;
 
-  function automatic lanes_t pick(input lanes_t [BANK_WORDS-1:0] words, input logic [WORD_W-1:0] word);
+  function automatic lanes_t pick(input lanes_t [BANK_WORDS-1:0] words,
+                                  input logic [WORD_W-1:0] word);
     lanes_t value;
     value = '0;
     for (int w = 0; w < BANK_WORDS; w++) begin

@@ -10,22 +10,22 @@ module cbp_vn_update
     input logic clk,
 
     // Stage A
-    input  logic                               a_load,
-    input  logic                               a_sweep,
-    input  logic [ZMAX-1:0][       POST_W-1:0] a_post_src,
-    input  logic [ZMAX-1:0][       POST_W-1:0] a_mu,
-    input  logic [ZMAX-1:0][       POST_W-1:0] a_sigma,
-    input  logic [ZMAX-1:0][        MSG_W-1:0] a_c2v,
-    input  logic [ZMAX-1:0][      PRIOR_W-1:0] a_prior,
-    input  logic [ZMAX-1:0][        STR_W-1:0] a_strength,
-    output logic [ZMAX-1:0][       POST_W-1:0] a_sigma_next,
+    input  logic                         a_load,
+    input  logic                         a_sweep,
+    input  logic [ZMAX-1:0][ POST_W-1:0] a_post_src,
+    input  logic [ZMAX-1:0][ POST_W-1:0] a_mu,
+    input  logic [ZMAX-1:0][ POST_W-1:0] a_sigma,
+    input  logic [ZMAX-1:0][  MSG_W-1:0] a_c2v,
+    input  logic [ZMAX-1:0][PRIOR_W-1:0] a_prior,
+    input  logic [ZMAX-1:0][  STR_W-1:0] a_strength,
+    output logic [ZMAX-1:0][ POST_W-1:0] a_sigma_next,
 
     // Stage B
-    input  logic                               b_mu_only,
-    output logic [ZMAX-1:0][       POST_W-1:0] b_post,
-    output logic [ZMAX-1:0][      PRIOR_W-1:0] b_prior,
-    output logic [ZMAX-1:0][       POST_W-1:0] b_mu,
-    output logic [ZMAX-1:0][       POST_W-1:0] b_total
+    input  logic                         b_mu_only,
+    output logic [ZMAX-1:0][ POST_W-1:0] b_post,
+    output logic [ZMAX-1:0][PRIOR_W-1:0] b_prior,
+    output logic [ZMAX-1:0][ POST_W-1:0] b_mu,
+    output logic [ZMAX-1:0][ POST_W-1:0] b_total
 );
 
   localparam int unsigned TOTAL_W = POST_W + 2;
@@ -48,7 +48,7 @@ module cbp_vn_update
       logic signed [TOTAL_W-1:0] prior;
       logic signed [TOTAL_W-1:0] post_src;
       logic signed [TOTAL_W-1:0] total;
-      logic signed [DIFF_W-1:0] total_minus_prior;
+      logic signed [ DIFF_W-1:0] total_minus_prior;
 
       c2v = TOTAL_W'($signed(a_c2v[j]));
       sigma = TOTAL_W'($signed(a_sigma[j]));
@@ -80,7 +80,7 @@ module cbp_vn_update
   end
 
   // Stage A registers
-  logic [ZMAX-1:0][POST_W-1:0] post_q;
+  logic [ZMAX-1:0][ POST_W-1:0] post_q;
   logic [ZMAX-1:0][PRIOR_W-1:0] prior_q;
 
   always_ff @(posedge clk) begin
@@ -96,7 +96,7 @@ module cbp_vn_update
   if (RELAY) begin : g_blend
     logic [ZMAX-1:0][DIFF_W-1:0] diff_q;
     logic [ZMAX-1:0][POST_W-1:0] sigma_q;
-    logic [ZMAX-1:0][STR_W-1:0] strength_q;
+    logic [ZMAX-1:0][ STR_W-1:0] strength_q;
 
     always_ff @(posedge clk) begin
       if (a_load) begin

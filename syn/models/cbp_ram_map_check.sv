@@ -22,8 +22,8 @@ module cbp_ram_map_check #(
   logic [ WIDTH-1:0] wdata;
   logic [ WIDTH-1:0] rdata;
 
-  logic [ WIDTH-1:0] reference[DEPTH];
-  logic [  DEPTH-1:0] written;
+  logic [ WIDTH-1:0] reference     [DEPTH];
+  logic [ DEPTH-1:0] written;
   logic [ WIDTH-1:0] expected;
   logic              check_pending;
   int                operation;

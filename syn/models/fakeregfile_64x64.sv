@@ -2,13 +2,13 @@
 // Read data holds while ren_in is low, a write uses wmask_in as a per-bit enable, and a read of
 // the word being written returns the old word.
 module fakeregfile_64x64 (
-    input  logic          rclk,
-    input  logic          ren_in,
-    input  logic [5:0] raddr_in,
+    input  logic        rclk,
+    input  logic        ren_in,
+    input  logic [ 5:0] raddr_in,
     output logic [63:0] rdata_out,
-    input  logic          wclk,
-    input  logic          wen_in,
-    input  logic [5:0] waddr_in,
+    input  logic        wclk,
+    input  logic        wen_in,
+    input  logic [ 5:0] waddr_in,
     input  logic [63:0] wdata_in,
     input  logic [63:0] wmask_in
 );
