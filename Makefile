@@ -33,3 +33,6 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 
 clean:
 	rm -rf build
+
+include syn/synth.mk
+include dv/mutants/mutants.mk

@@ -16,6 +16,9 @@ import run_tests  # noqa: E402  pylint: disable=wrong-import-position
 
 TABLE = Path(__file__).resolve().parent / "table.tsv"
 WATCHDOG = Path(__file__).resolve().parent / "cbp_mutant_watchdog.sv"
+EQUIV = Path(__file__).resolve().parent / "equiv"
+EQUIV_TIMEOUT = 600
+EQUIV_MARK = "// mutant line"
 OUT = ROOT / "build" / "mutants"
 CASE_BUILD = "default"
 MAX_WAIVED = 2
@@ -50,8 +53,8 @@ class Outcome:
         return f"{text} {self.detail}".rstrip()
 
 
-def read_table():
-    with TABLE.open(newline="") as handle:
+def read_table(path):
+    with path.open(newline="") as handle:
         return list(csv.DictReader(handle, delimiter="\t"))
 
 
@@ -223,10 +226,37 @@ def mutant(row, reference, jobs):
     if status == "failed":
         return Outcome(row, "killed", ", ".join(part for part in (detail, note) if part))
     if status == "passed":
+        proved, proof = prove_equivalent(row)
+        if proved:
+            return Outcome(row, "equivalent", proof)
         if row["waiver"]:
             return Outcome(row, "waived", row["waiver"])
-        return Outcome(row, "survived", note)
+        return Outcome(row, "survived", ", ".join(part for part in (proof, note) if part))
     return Outcome(row, status, detail)
+
+
+def prove_equivalent(row):
+    """Runs the row's eqy proof, whose template gets the old line as gold and the new as gate.
+    Returns (proved, detail)."""
+    template = EQUIV / f"{row['id']}.sv"
+    config = EQUIV / f"{row['id']}.eqy"
+    if not template.exists() or not config.exists():
+        return False, ""
+    folder = OUT / row["id"] / "equiv"
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    text = template.read_text()
+    if text.count(EQUIV_MARK) != 1:
+        return False, f"{template.name} needs exactly one '{EQUIV_MARK}'"
+    (folder / "gold.sv").write_text(text.replace(EQUIV_MARK, row["old"].strip()))
+    (folder / "gate.sv").write_text(text.replace(EQUIV_MARK, row["new"].strip()))
+    shutil.copy(config, folder / config.name)
+    code, output = run_tests.run(["eqy", "-f", config.name], folder / "eqy.log", EQUIV_TIMEOUT,
+                                 cwd=folder)
+    if code == 0 and "DONE (PASS" in output:
+        return True, "proved equivalent by eqy"
+    return False, f"eqy did not prove equivalence: exit {code}"
 
 
 def generate_case(name):
@@ -257,19 +287,22 @@ def select(rows, args):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--table", type=Path, default=TABLE, help="mutant table to read")
     parser.add_argument("--ids", help="comma-separated row ids")
     parser.add_argument("--unit", help="rows of one unit folder")
     parser.add_argument("--ci", action="store_true", help="rows marked in_ci")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--dry-run", action="store_true",
                         help="apply each mutant to a copy and stop before building")
+    parser.add_argument("--prove", action="store_true",
+                        help="run only the eqy proofs of the selected rows that have one")
     parser.add_argument("--optimize", action="store_true",
                         help="compile the C++ with the optimization of make test")
     args = parser.parse_args()
     global OPTIMIZE  # pylint: disable=global-statement
     OPTIMIZE = args.optimize
 
-    rows = read_table()
+    rows = read_table(args.table)
     waived = [row["id"] for row in rows if row["waiver"]]
     if len(waived) > MAX_WAIVED:
         sys.exit(f"{len(waived)} waived rows ({', '.join(waived)}), at most {MAX_WAIVED} allowed")
@@ -287,6 +320,16 @@ def main():
             gone += note.startswith("line gone")
             print(f"{row['id']} {row['file']}:{row['line']} {note or 'applies'}")
         return 1 if gone else 0
+
+    if args.prove:
+        proved = 0
+        selected = [row for row in chosen if (EQUIV / f"{row['id']}.eqy").exists()]
+        for row in selected:
+            ok, detail = prove_equivalent(row)
+            proved += ok
+            print(f"{row['id']} {row['file']}:{row['line']} {detail}")
+        print(f"{proved} passed, {len(selected) - proved} failed")
+        return 0 if selected and proved == len(selected) else 1
 
     tests = sorted({row["test"] for row in chosen})
     cases = sorted({test_kind(test)[1] for test in tests if test_kind(test)[0] == "case"})
@@ -320,7 +363,8 @@ def main():
 
     passed = sum(outcome.killed for outcome in outcomes)
     failed = len(outcomes) - passed
-    blocking = [outcome for outcome in outcomes if not outcome.killed and outcome.status != "waived"]
+    blocking = [outcome for outcome in outcomes
+                if not outcome.killed and outcome.status not in ("waived", "equivalent")]
     print(f"{passed} passed, {failed} failed")
     return 1 if blocking else 0
 

@@ -99,14 +99,14 @@ module cbp_csr
   assign ar_take = s_axil_arvalid && s_axil_arready;
   assign write_fire = aw_full && w_full && !bvalid;
 
-  // Readies are gated with rst_n so they are low during reset and high in the first cycle
-  // after it.
+  // Readies and valids are gated with rst_n so they are low in every reset cycle, including
+  // the first one, and the readies are high in the first cycle after it.
   assign s_axil_awready = rst_n && !aw_full && !bvalid;
   assign s_axil_wready = rst_n && !w_full && !bvalid;
   assign s_axil_arready = rst_n && !rvalid;
-  assign s_axil_bvalid = bvalid;
+  assign s_axil_bvalid = rst_n && bvalid;
   assign s_axil_bresp = bresp;
-  assign s_axil_rvalid = rvalid;
+  assign s_axil_rvalid = rst_n && rvalid;
   assign s_axil_rdata = rdata;
   assign s_axil_rresp = rresp;
 
