@@ -10,7 +10,7 @@ SLANG_PARAMS_minimal := -G RELAY=0 -G POSTERIOR_EXPORT=0
 
 RTL_FILES := -f rtl/cbp.f -f rtl/cbp_chk.f
 
-.PHONY: all lint test elab clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test elab clean accuracy $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
@@ -30,6 +30,10 @@ elab: $(addprefix elab-,$(BUILDS))
 $(addprefix elab-,$(BUILDS)): elab-%:
 	mkdir -p build/elab
 	syn/elab.sh $* build/elab/$*.log
+
+# Logical failures of the bit-exact model against the float64 model, 20,000 samples (not in CI)
+accuracy:
+	python3 -m dv.model.accuracy --samples 20000
 
 clean:
 	rm -rf build

@@ -20,7 +20,7 @@ BUILD_PARAMS = {
 VERILATOR = [
     "verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
     "--x-assign", "unique", "--x-initial", "unique", "--timescale", "1ns/1ps",
-    "-CFLAGS", "-O2",
+    "-CFLAGS", "-O1",
 ]
 BUILD_TIMEOUT = 2400
 GENERATE_TIMEOUT = 900
@@ -179,10 +179,12 @@ def main():
             parser.error(f"unknown build {build}")
 
     results = []
-    build_jobs = max(1, args.jobs // (len(builds) + len(UNITS)))
+    # The top-level builds dominate, the unit testbenches are small
+    unit_jobs = 2
+    build_jobs = max(1, args.jobs // len(builds))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         model = pool.submit(pytest_model)
-        units = [pool.submit(unit_test, unit, build_jobs) for unit in UNITS]
+        units = [pool.submit(unit_test, unit, unit_jobs) for unit in UNITS]
         binaries = {build: pool.submit(build_tb, build, build_jobs) for build in builds}
         generated = {build: pool.submit(generate_cases, build) for build in builds}
 

@@ -221,7 +221,7 @@ def mutant(row, reference, jobs):
         return Outcome(row, status, error)
     error, limit = reference.result()
     if error:
-        return Outcome(row, "not run", error)
+        return Outcome(row, "not run", f"mutant builds, {error}")
     status, detail, _ = run_test(binary, folder, kind, name, limit)
     if status == "failed":
         return Outcome(row, "killed", ", ".join(part for part in (detail, note) if part))
@@ -230,7 +230,7 @@ def mutant(row, reference, jobs):
         if proved:
             return Outcome(row, "equivalent", proof)
         if row["waiver"]:
-            return Outcome(row, "waived", row["waiver"])
+            return Outcome(row, "waived", "reason in the table")
         return Outcome(row, "survived", ", ".join(part for part in (proof, note) if part))
     return Outcome(row, status, detail)
 

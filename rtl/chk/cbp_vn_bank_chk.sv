@@ -26,12 +26,19 @@ module cbp_vn_bank_chk
 
   assign written = b_fin_write || b_sweep_write;
 
-  // State before the first sweep is undefined, so the stability checks start after one
+  // State before the first sweep is undefined. A sweep writes its three words in consecutive
+  // cycles, so the checks start once the last word of the first sweep has been written.
+  logic [BANK_WORDS:0] sweep_pipe;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      sweep_pipe <= '0;
       started <= 1'b0;
-    end else if (a_sweep) begin
-      started <= 1'b1;
+    end else begin
+      sweep_pipe <= {sweep_pipe[BANK_WORDS-1:0], a_sweep && (sweep_pipe == '0) && !started};
+      if (sweep_pipe[BANK_WORDS]) begin
+        started <= 1'b1;
+      end
     end
   end
 
