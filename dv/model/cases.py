@@ -384,8 +384,8 @@ def write_case(folder, defn, build):
         lines, windows, settings_after = write_windows(batch.get("writes", []), relay, settings)
 
         def system(stall=None):
-            return cm.System(bank_tables, BANK, settings, relay, export and exact, windows,
-                             stall, post_ready, prev_seq)
+            return cm.System(bank_tables, BANK, settings, relay, export, windows,
+                             stall, post_ready, prev_seq, export_exact=exact)
 
         outcomes = system().run(packets)
         if stall_spec is not None:

@@ -527,11 +527,12 @@ class System:
     CAPTURE_MARGIN = 2
 
     def __init__(self, bank_tables, active_bank, settings, relay=True, export=True, writes=(),
-                 cor_stall=None, post_ready=100, prev_seq=None):
+                 cor_stall=None, post_ready=100, prev_seq=None, export_exact=True):
         self.bank_tables = bank_tables  # {(bank, slot): Table}
         self.active = active_bank
         self.relay = relay
         self.export = export
+        self.export_exact = export_exact
         self.timeline = [(-10**9, -10**9, settings.stored(relay))]
         self.timeline += [(lo, hi, s.stored(relay)) for lo, hi, s in writes]
         self.cor_stall = cor_stall
@@ -624,14 +625,15 @@ class System:
             out.late = min(AGE_MAX, status_accept - a) > st.budget
             out.last_beat_age = status_accept - a
 
-            if out.decode is not None and self.export:
+            if out.decode is not None and self.export and self.export_exact:
                 e = int(out.decode.stop_e)
-                # the earliest and the latest cycle the previous export's last beat is accepted
-                if export_busy[0] > e + EXPORT_COPY - 1:
+                # the earliest and the latest cycle the previous export's last beat is accepted;
+                # a last beat accepted in the cycle before the copy's free sample leaves it free
+                if export_busy[0] > e + EXPORT_COPY - 2:
                     out.status |= 1 << ST_EXPORT_SKIPPED
                     out.export_skipped = True
                     out.export = None
-                elif export_busy[1] <= e + EXPORT_COPY - 1:
+                elif export_busy[1] <= e + EXPORT_COPY - 2:
                     first = e + EXPORT_FIRST
                     export_busy = (first + self.drain[0] - 1, first + self.drain[1] - 1)
                 else:

@@ -260,13 +260,21 @@ def prove_equivalent(row):
 
 
 def generate_case(name):
+    """Writes the case into a fresh folder and then swaps it in, so that a concurrent run never
+    sees a half-written case."""
     out = OUT / "cases" / CASE_BUILD
+    fresh = OUT / "cases" / f"{CASE_BUILD}.{name}.{os.getpid()}"
     log = OUT / "logs" / f"case_{name}.log"
-    code, output = run_tests.run([sys.executable, "-m", "dv.model.cases", "--out", str(out),
+    code, output = run_tests.run([sys.executable, "-m", "dv.model.cases", "--out", str(fresh),
                                   "--only", name, "--build", CASE_BUILD], log,
                                  run_tests.GENERATE_TIMEOUT)
-    if code != 0 or not (out / name / "host.txt").exists():
+    if code != 0 or not (fresh / name / "host.txt").exists():
         return f"case generation failed: {run_tests.last_error(output)}"
+    out.mkdir(parents=True, exist_ok=True)
+    if (out / name).exists():
+        (out / name).rename(fresh / f"{name}.old")
+    (fresh / name).rename(out / name)
+    shutil.rmtree(fresh)
     return ""
 
 

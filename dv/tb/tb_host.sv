@@ -124,7 +124,7 @@ module tb_host
   endtask
 
   task automatic wait_done();
-    while (tb_pkg::corrections_received < tb_pkg::tc.expected.size() || !tb_pkg::exports_complete())
+    while (tb_pkg::corrections_received < tb_pkg::corrections_due() || !tb_pkg::exports_complete())
       @(negedge clk);
   endtask
 

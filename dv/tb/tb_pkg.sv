@@ -416,13 +416,34 @@ package tb_pkg;
   bit export_skipped[int unsigned];
   // verilator lint_on PROCASSINIT
 
+  // A sequence number belongs to a batch of syndromes.txt that has been started
+  function automatic bit seq_started(input int unsigned seq);
+    foreach (tc.syndromes[n]) begin
+      if (tc.syndromes[n].seq == seq) return tc.syndromes[n].batch < starts;
+    end
+    return 1;
+  endfunction
+
+  function automatic int unsigned corrections_due();
+    int unsigned count = 0;
+    foreach (tc.expected[n]) count += seq_started(tc.expected[n].seq);
+    return count;
+  endfunction
+
+  function automatic int unsigned exports_due();
+    int unsigned count = 0;
+    foreach (tc.exports[n]) count += seq_started(tc.exports[n].seq);
+    return count;
+  endfunction
+
   // Without exact timing an export line is expected exactly when the status beat of its
   // correction has EXPORT_SKIPPED clear, which is known only once that beat has arrived
   function automatic bit exports_complete();
     int unsigned seq;
-    if (tc.export_exact) return exports_received >= tc.exports.size();
+    if (tc.export_exact) return exports_received >= exports_due();
     foreach (tc.exports[n]) begin
       seq = tc.exports[n].seq;
+      if (!seq_started(seq)) continue;
       if (export_line_received.exists(n)) continue;
       if (!export_skipped.exists(seq) || !export_skipped[seq]) return 0;
     end
