@@ -25,42 +25,42 @@ Findings
        winners overwrite A's result.
      - serious
      - A decode starts only after the previous result has been handed to the egress.
-     - ``dr1_tracker_stall``
+     - ``tracker_stall``
    * - DR-2
      - The export takes 216 beats, but the next decode rewrites ``M`` a few cycles after the
        stop, so A's export carries B's values under A's sequence number.
      - serious
      - ``M`` is copied into an export buffer at the stop. A decode whose export finds the
        buffer busy is skipped, flagged and counted.
-     - not yet written (slow export consumer with back-to-back decodes)
+     - ``export_backpressure``
    * - DR-3
      - The last leg's final hard decision was never checked, and the tail after the last
        iteration was missing from the reserve, giving a last beat at about 1,175 cycles.
      - serious
      - An iteration is a variable-node pass followed by the check-node pass that checks it.
        RESERVE covers the drain, the winner copy, the handoff and two corrections.
-     - ``deadline_never_converges``; the minimal-build ``ITER_FIRST = 1`` case and the
-       all-stall bound case are not yet written
+     - ``minimal_iter1``, ``deadline_all_stall`` (bound checked on every correction); the
+       formal proof of the cut-off is not yet written
    * - DR-4
      - After a converged leg the restart's check-node pass re-checks the same hard decisions
        and counts them as a second solution.
      - serious
      - The check-node pass after a restart builds row states only and yields no candidate.
-     - not yet written (``SOLUTIONS`` of 2 and 3 on syndromes with several solutions)
+     - ``solutions_legs``
    * - DR-5
      - An ordering of one to three beats starts its variable-node pass before the row states
        are written.
      - serious
      - A variable-node beat issues only when its rows are ready, and the wait is part of the
        pass-length formula.
-     - ``dr5_one_row``, ``dr5_three_beats``
+     - ``short_orderings``
    * - DR-6
      - With ``Z = 63`` and ``s = 5`` a plain 64-lane rotator feeds lane 58 from idle lane 63,
        and the return amount ``Z − s`` is ``Z`` when ``s = 0``.
      - serious
      - Every rotator rotates modulo ``Z`` over the low ``Z`` lanes and returns by
        ``(Z − s) mod Z``.
-     - ``dv/unit/rotator``, ``dr6_z63``, ``dr6_z17``
+     - ``dv/unit/rotator``, ``odd_z``
    * - DR-7
      - A swap accepted while a syndrome is mid-packet left the inactive bank open to the loader.
        A swap in the cycle of a last beat had no defined bank.
@@ -74,7 +74,7 @@ Findings
      - serious
      - Rows may be split into pieces in any beats. Row states are flops merged by read, merge
        and write back.
-     - ``dr8_irregular``
+     - ``irregular_code``
    * - DR-9
      - Row-state RAM banks needed a read and a write in one cycle once the variable-node pass
        overlaps the check-node drain, adding up to 5 cycles and breaking the pass-length
@@ -94,7 +94,7 @@ Findings
      - serious
      - Slot commands carry an epoch that changes at every decode start, restart and stop, and
        stale writes are suppressed.
-     - ``dr11_stop_then_queued``; the restart half is not yet written
+     - ``stop_then_queued``, ``solutions_legs``
    * - DR-12
      - A restart after a converged leg was charged as one 56-cycle iteration but also ran a
        variable-node pass, about 70 cycles in all.
@@ -107,13 +107,13 @@ Findings
        tracker for 2^15 cycles look fresh.
      - minor
      - Every syndrome carries a saturating age.
-     - not yet written (tracker stalled for more than 65,536 cycles)
+     - ``long_stall``
    * - DR-14
      - A queued all-zero or rejected syndrome shortened the decode in flight although it needs
        no decode time.
      - minor
      - The queue share applies only to a queued syndrome that will be decoded.
-     - not yet written (never-converging decode with an all-zero syndrome queued)
+     - ``queued_allzero``
    * - DR-15
      - The storage table left out the column sums and the export buffer.
      - minor
@@ -150,7 +150,7 @@ specification before the affected RTL was written.
      - serious
      - Every syndrome captures all decode settings in the cycle of its last beat, together
        with its bank, and keeps that copy until its handoff.
-     - not yet written (settings written during a decode)
+     - ``settings_during_decode``
    * - DR-18
      - A block column without blocks is never finalized, so the second posterior copy keeps
        hard decisions of an earlier decode that used the column.
@@ -164,18 +164,19 @@ specification before the affected RTL was written.
      - serious
      - RESERVE covers both 25-beat corrections in full with the next syndrome arriving one
        cycle later (64 cycles).
-     - model self-test of the bound; top-level case not yet written
+     - ``deadline_all_stall`` and a self-test of the model
    * - DR-20
      - The late flag can become true while the status beat already waits under backpressure,
        and AXI4-Stream forbids changing it then.
      - minor
      - LATE and CYCLES are sampled when the status beat is first offered and held. The LATE
        counter uses the age at acceptance.
-     - every top-level case checks CYCLES and LATE against the measured age
+     - every top-level case checks CYCLES and LATE against the measured age, ``long_stall``
    * - DR-21
      - The posterior export of an all-zero syndrome, which runs no initialization, would carry
        an older decode's posteriors under its sequence number.
      - minor
      - All-zero and rejected syndromes send no export. A decode cut off before its opening pass
        exports ``M(0) = Λ``.
-     - not yet written (export sequence numbers with all-zero syndromes interleaved)
+     - ``back_to_back`` (exports checked by sequence number with all-zero syndromes
+       interleaved)

@@ -142,8 +142,12 @@ def run_case(binary, build, case):
     code, output = run([str(binary), f"+case={case}", "+verilator+rand+reset+2",
                         f"+verilator+seed+{settings_seed(case)}"], log, CASE_TIMEOUT)
     results = [line for line in output.splitlines() if line.startswith(f"{case.name}: ")]
+    latency = [line.split(": ", 1)[1] for line in results if "median converged latency" in line]
     if code == 0 and results and results[-1].startswith(f"{case.name}: PASS"):
-        return Result(name, True, results[-1].split("PASS", 1)[1].strip())
+        detail = results[-1].split("PASS", 1)[1].strip()
+        if latency:
+            detail += f" ({latency[-1]})"
+        return Result(name, True, detail)
     if results and "FAIL" in results[-1]:
         return Result(name, False, results[-1].split("FAIL", 1)[1].strip())
     return Result(name, False, f"exit {code}: {last_error(output)}")

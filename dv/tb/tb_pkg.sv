@@ -14,6 +14,14 @@ package tb_pkg;
 
   // Result bookkeeping
   int unsigned checks = 0;
+  // Latency of converged corrections, last syndrome beat to last correction beat
+  longint converged_latency[$];
+
+  function automatic real median(input longint sorted[$]);
+    int unsigned n = sorted.size();
+    if (n % 2 == 1) return real'(sorted[n/2]);
+    return (real'(sorted[n/2-1]) + real'(sorted[n/2])) / 2.0;
+  endfunction
   int unsigned errors = 0;
   string first_error = "";
   string case_name = "";

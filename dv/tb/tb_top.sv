@@ -235,6 +235,12 @@ module tb_top #(
   task automatic finish_test(input string reason);
     if (reason != "") tb_pkg::fail(reason);
     if (tb_pkg::checks == 0) tb_pkg::fail("nothing was checked");
+    if (tb_pkg::converged_latency.size() > 0) begin
+      tb_pkg::converged_latency.sort();
+      $display("%s: median converged latency %0.1f cycles over %0d corrections",
+               tb_pkg::case_name, tb_pkg::median(tb_pkg::converged_latency),
+               tb_pkg::converged_latency.size());
+    end
     if (tb_pkg::errors == 0 && tb_pkg::tc.ok) begin
       $display("%s: PASS %0d checks", tb_pkg::case_name, tb_pkg::checks);
       $finish;
