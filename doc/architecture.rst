@@ -99,16 +99,16 @@ together. The stages are fixed in ``cbp_pkg``. For a command issued in cycle k:
      - CN array reads row state and edge sign
    * - k + 1
      - v2c = sat6(T − c2v)
-     - c2v formed from min1/min2/idx and signs
+     - ALPHA scaling, c2v formed from min1, min2, idx and the signs
    * - k + 2
      - rotation into check alignment
-     - c2v handed to the message store, rotation back
+     - c2v handed to the message store and rotated back
    * - k + 3
-     - CN array merges the row pieces
-     - c2v written, column sum updated
+     - CN array reduces the slots of each row tag (first half of the tree)
+     - c2v written, column sum updated, M and M − Λ formed
    * - k + 4
-     - merge completes, row ready seen by the controller
-     - finalize of a column's last block
+     - reduction completes and merges into the row state, row ready
+     - blend and the new T written
    * - k + 5
      - a variable-node beat may read the row
      - the next check-node pass may read T
@@ -128,6 +128,10 @@ store keeps two copies of ``M``: the pass in flight writes the other copy.
 Storage
 -------
 
+Every array above 4,096 bits sits behind ``cbp_ram_1p`` or ``cbp_ram_1r1w``. For synthesis the
+wrappers map such arrays onto the platform's register-file macros, and smaller ones stay in
+flops (``syn/README.rst`` has the mapping).
+
 .. list-table::
    :header-rows: 1
 
@@ -135,33 +139,38 @@ Storage
      - unit
      - size
      - implementation
-   * - priors and strengths
+   * - priors
      - bank manager
-     - per bank, slot and column bank: 3 x 512 bits of priors, 24 x 256 bits of strengths
-     - RAM wrappers for strengths, flops for priors
+     - per table bank and column bank: 8 words of 512 bits (two slots of three columns)
+     - 1R1W wrapper, kept in flops
+   * - memory strengths
+     - bank manager
+     - per table bank and column bank: 64 words of 256 bits (two slots, eight legs, three
+       columns)
+     - 1R1W wrapper, register-file macros
    * - schedule
      - bank manager
-     - per bank and slot: up to 12 precomputed beats
-     - RAM wrapper
+     - per table bank: 32 words of one precomputed beat (355 bits)
+     - 1R1W wrapper, register-file macros
    * - c2v messages
      - message store
-     - 8 banks x 18 words x 384 bits
-     - single-port RAM wrappers
+     - 8 banks of 18 words x 384 bits
+     - single-port wrapper, register-file macros
    * - edge signs
      - CN array
      - 8 x 18 x 64 bits
      - flops
    * - row states
      - CN array
-     - 12 x 64 x 16 bits
-     - flops, two merge ports
+     - 12 rows x 64 lanes x 17 bits (min1, min2, idx, sign parity, hard-decision parity)
+     - flops, two merge ports and two read ports
    * - variable state
      - VN array
-     - per bank 3 columns of T, μ, two M copies and Σ
+     - per bank three columns of T, μ, two copies of M and Σ, 9 bits per lane
      - flops
    * - solutions
      - selector and egress
-     - three 1,536-bit buffers
+     - two selector buffers and the egress correction, 1,536 bits each
      - flops
    * - export buffer
      - egress

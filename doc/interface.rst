@@ -100,8 +100,9 @@ Registers
 ---------
 
 All registers are 32 bits wide at 4-byte aligned offsets. Unused bits read 0 and ignore writes.
-Byte strobes are honoured. An access to an offset not listed below gets ``SLVERR`` (read data 0)
-and has no effect. All other accesses get ``OKAY``.
+Byte strobes are honoured. An access to an offset not listed below, including one that is not a multiple of 4, gets
+``SLVERR`` (read data 0) and has no effect. All other accesses get ``OKAY``, and a write to a
+read-only register has no effect.
 
 .. list-table::
    :header-rows: 1
@@ -133,7 +134,8 @@ and has no effect. All other accesses get ``OKAY``.
      - ``STATUS``
      - RO
      - 0
-     - [0] ACTIVE_BANK, [1] LOADING, [2] HOLD_OFF (config stream held off), [3] BUSY (a
+     - [0] ACTIVE_BANK, [1] LOADING, [2] HOLD_OFF (the inactive bank is referenced by a queued or
+       decoding syndrome, so the configuration stream is held off), [3] BUSY (a
        syndrome is being decoded or its result waits for the egress), [4] QUEUED (a complete
        syndrome waits in the ingress), [8] bank 0 slot 0 valid, [9] bank 0 slot 1 valid,
        [10] bank 1 slot 0 valid, [11] bank 1 slot 1 valid

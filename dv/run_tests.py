@@ -142,11 +142,11 @@ def run_case(binary, build, case):
     code, output = run([str(binary), f"+case={case}", "+verilator+rand+reset+2",
                         f"+verilator+seed+{settings_seed(case)}"], log, CASE_TIMEOUT)
     results = [line for line in output.splitlines() if line.startswith(f"{case.name}: ")]
-    latency = [line.split(": ", 1)[1] for line in results if "median converged latency" in line]
+    latency = [line.split(": ", 1)[1] for line in results if "latency" in line]
     if code == 0 and results and results[-1].startswith(f"{case.name}: PASS"):
         detail = results[-1].split("PASS", 1)[1].strip()
         if latency:
-            detail += f" ({latency[-1]})"
+            detail += f" ({', '.join(latency)})"
         return Result(name, True, detail)
     if results and "FAIL" in results[-1]:
         return Result(name, False, results[-1].split("FAIL", 1)[1].strip())

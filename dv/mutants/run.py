@@ -341,7 +341,8 @@ def main():
 
     tests = sorted({row["test"] for row in chosen})
     cases = sorted({test_kind(test)[1] for test in tests if test_kind(test)[0] == "case"})
-    build_jobs = max(1, args.jobs // min(args.jobs, len(chosen) + len(tests)))
+    reference_builds = len({"top" if test_kind(test)[0] == "case" else test for test in tests})
+    build_jobs = max(1, args.jobs // min(args.jobs, len(chosen) + reference_builds))
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         generated = {name: pool.submit(generate_case, name) for name in cases}

@@ -16,6 +16,7 @@ package tb_pkg;
   int unsigned checks = 0;
   // Latency of converged corrections, last syndrome beat to last correction beat
   longint converged_latency[$];
+  longint max_latency = 0;
 
   function automatic real median(input longint sorted[$]);
     int unsigned n = sorted.size();

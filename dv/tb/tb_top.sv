@@ -235,6 +235,7 @@ module tb_top #(
   task automatic finish_test(input string reason);
     if (reason != "") tb_pkg::fail(reason);
     if (tb_pkg::checks == 0) tb_pkg::fail("nothing was checked");
+    $display("%s: longest latency %0d cycles", tb_pkg::case_name, tb_pkg::max_latency);
     if (tb_pkg::converged_latency.size() > 0) begin
       tb_pkg::converged_latency.sort();
       $display("%s: median converged latency %0.1f cycles over %0d corrections",

@@ -137,6 +137,9 @@ module tb_tracker
     end
 
     if (status[ST_CONVERGED]) tb_pkg::converged_latency.push_back(last_beat - record.accepted);
+    if (last_beat - record.accepted > tb_pkg::max_latency) begin
+      tb_pkg::max_latency = last_beat - record.accepted;
+    end
     tb_pkg::export_skipped[expected.seq] = status[ST_EXPORT_SKIPPED];
     if (status[ST_CONVERGED]) check_syndrome(status, record);
   endfunction
