@@ -101,7 +101,8 @@ Findings
      - serious
      - The restart is the drain, one initialization sweep and one check-node pass, at most
        56 cycles from its decision.
-     - not yet written (restart at the edge of the cut-off with every beat stalled)
+     - ``restart_at_cutoff`` (restarts allowed at the limit and denied one cycle over, every
+       beat stalled)
    * - DR-13
      - Arrival stamps compared modulo 2^16 make a syndrome that waited behind a stalled
        tracker for 2^15 cycles look fresh.

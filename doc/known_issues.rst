@@ -21,9 +21,6 @@ Features not built or not tested
        written yet.
    * - reload of a slot while its last correction and export leave
      - Not tested at the top level.
-   * - restart after convergence at the edge of the cut-off with every beat stalled
-     - Not tested at the top level. Restarts are run in ``solutions_legs`` and
-       ``stop_then_queued`` away from the cut-off.
    * - reset in mid-traffic on every port
      - ``reset_mid_decode`` resets during a decode and accesses the ports in the first cycle
        after it. Resets in the middle of a syndrome packet, a table load, a correction and an

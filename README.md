@@ -48,12 +48,14 @@ The specification is [doc/interface.rst](doc/interface.rst), the microarchitectu
 The test command is:
 
 ```
-make lint test elab
+make lint test elab mutants-ci
 ```
 
 `make lint` runs Verilator and slang on the default and the minimal build, `make test` runs
-the model's own tests, the unit testbenches and every top-level case on both builds, and
-`make elab` has Yosys read the whole design. Verilator 5, slang, Yosys with read_slang, Python 3
+the model's own tests, the unit testbenches and every top-level case on both builds,
+`make elab` has Yosys read the whole design, and `make mutants-ci` runs the rows of the mutant
+table (deliberate one-line faults on copies of the RTL, `dv/mutants/`) whose tests already
+catch them. Verilator 5, slang, Yosys with read_slang, Python 3
 with NumPy, galois and pytest are needed. `.ci/run` installs the Python packages and runs the
 same command.
 
