@@ -370,12 +370,13 @@ def main():
         for outcome in outcomes:
             handle.write(f"{outcome.row['id']}\t{outcome.status}\t{outcome.detail}\n")
 
+    # A waived or proved-equivalent survivor is reported as skipped, not as a kill
     passed = sum(outcome.killed for outcome in outcomes)
-    failed = len(outcomes) - passed
-    blocking = [outcome for outcome in outcomes
-                if not outcome.killed and outcome.status not in ("waived", "equivalent")]
-    print(f"{passed} passed, {failed} failed")
-    return 1 if blocking else 0
+    skipped = sum(outcome.status in ("waived", "equivalent") for outcome in outcomes
+                  if not outcome.killed)
+    failed = len(outcomes) - passed - skipped
+    print(f"{passed} passed, {failed} failed, {skipped} skipped")
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
