@@ -25,12 +25,17 @@ Features not built or not tested
      - ``reset_mid_decode`` resets during a decode and accesses the ports in the first cycle
        after it. Resets in the middle of a syndrome packet, a table load, a correction and an
        export are not tested at the top level.
-   * - formal proofs and coverage
-     - ``make formal`` and ``make coverage`` do not exist yet. The order of correction
-       sequence numbers and the deadline cut-off are checked by simulation only.
+   * - formal proofs
+     - ``make formal`` does not exist yet. The order of correction sequence numbers and the
+       deadline cut-off are checked by simulation only.
    * - mutant table
-     - The table in ``dv/mutants`` is drawn and committed. Only the rows listed there as in CI
-       are run by CI.
+     - All 30 rows of ``dv/mutants/table.tsv`` were run. 18 are killed, m07 is waived and m19
+       is proved equivalent, and these 20 run in CI. Ten survive with neither a new test nor a
+       proof yet: m05, m10, m11, m13, m14, m16, m20, m22, m23 and m24. ``dv/mutants/README.rst``
+       says for each what would catch it. ``make mutants`` fails until they are settled.
+   * - coverage
+     - ``make coverage`` (90 % of lines and branches with reasoned exclusions, and the test
+       plan's cover points) does not exist yet.
    * - layout
      - ``make pnr`` does not exist yet. Synthesis maps about 2 million generic gates, far past
        the 40,000 cells one layout run can take, so layout must go unit by unit or at reduced

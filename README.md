@@ -67,6 +67,7 @@ same command.
 | median latency of converged decodes, maximum code (1,536 qubits), independent errors at 1 %, output ready held high | at most 350 cycles | 119 cycles over 60 decodes, RTL simulation (case `latency_max`) | `make test` |
 | logical failures of the bit-exact model against the float64 model, 20,000 fixed-seed samples at 1 % | ratio at most 1.25 | 72 against 78, ratio 0.92 | `make accuracy` |
 | last correction beat after the last syndrome beat, never-converging decodes with every beat stalled | at most 1,150 cycles | 1,120 cycles at most in `deadline_all_stall` (RTL simulation), the bound checked on every correction | `make test` |
+| mutant table, 30 one-line faults on copies of the RTL | every fault caught or proved equivalent, at most two waived | 18 caught, 1 proved equivalent, 1 waived, 10 not caught yet | `make mutants` |
 | clock on ASAP7 | 575 MHz | not measured yet | `make synth` |
 
 The accuracy figure comes from the reference model, which the RTL matches bit for bit in every
