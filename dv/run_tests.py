@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import fnmatch
 import os
 import re
 import signal
@@ -112,15 +113,19 @@ def build_tb(build, jobs):
     return obj / "Vtb_top", ""
 
 
-def generate_cases(build):
+def generate_cases(build, patterns):
     out = BUILD / "cases" / build
     log = BUILD / "tb" / "logs" / f"cases_{build}.log"
-    code, output = run([sys.executable, "-m", "dv.model.cases", "--out", str(out.relative_to(ROOT)),
-                        "--build", build], log, GENERATE_TIMEOUT)
+    command = [sys.executable, "-m", "dv.model.cases", "--out", str(out.relative_to(ROOT)),
+               "--build", build]
+    if patterns:
+        command += ["--only", ",".join(patterns)]
+    code, output = run(command, log, GENERATE_TIMEOUT)
     if code != 0:
         return None, f"case generation failed: exit {code}: {last_error(output)}"
-    cases = sorted(path for path in out.iterdir() if (path / "host.txt").exists())
-    if not cases:
+    cases = sorted(path for path in out.iterdir() if (path / "host.txt").exists()
+                   and (not patterns or any(fnmatch.fnmatch(path.name, p) for p in patterns)))
+    if not cases and not patterns:
         return None, "case generation wrote no case"
     return cases, ""
 
@@ -176,7 +181,12 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--builds", default="default minimal")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--cases", default="",
+                        help="comma-separated case names or patterns; only these cases run")
+    parser.add_argument("--no-units", action="store_true",
+                        help="skip the model tests and the unit testbenches")
     args = parser.parse_args()
+    patterns = [p for p in args.cases.split(",") if p]
     builds = args.builds.split()
     for build in builds:
         if build not in BUILD_PARAMS:
@@ -187,12 +197,14 @@ def main():
     unit_jobs = 2
     build_jobs = max(1, args.jobs // len(builds))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        model = pool.submit(pytest_model)
-        units = [pool.submit(unit_test, unit, unit_jobs) for unit in UNITS]
+        checks = []
+        if not args.no_units:
+            checks = [pool.submit(pytest_model)]
+            checks += [pool.submit(unit_test, unit, unit_jobs) for unit in UNITS]
         binaries = {build: pool.submit(build_tb, build, build_jobs) for build in builds}
-        generated = {build: pool.submit(generate_cases, build) for build in builds}
+        generated = {build: pool.submit(generate_cases, build, patterns) for build in builds}
 
-        for future in [model] + units:
+        for future in checks:
             results.append(future.result())
             print(results[-1].line(), flush=True)
 

@@ -5,6 +5,7 @@ Usage: python3 -m dv.model.cases --out build/cases/default [--only NAME] [--buil
 
 import argparse
 import functools
+import fnmatch
 import json
 import math
 import sys
@@ -512,9 +513,11 @@ def main(argv=None):
     args = parser.parse_args(argv)
     defs = load_definitions()
     if args.only:
-        if args.only not in defs:
-            sys.exit(f"no case definition {args.only}")
-        defs = {args.only: defs[args.only]}
+        patterns = args.only.split(",")
+        defs = {name: defn for name, defn in defs.items()
+                if any(fnmatch.fnmatch(name, pattern) for pattern in patterns)}
+        if not defs:
+            sys.exit(f"no case definition matches {args.only}")
     written = 0
     for name, defn in defs.items():
         if args.build not in defn.get("builds", ["default"]):
@@ -522,7 +525,7 @@ def main(argv=None):
         summary = write_case(Path(args.out) / name, defn, args.build)
         print(f"{name}: " + ", ".join(summary.strip().splitlines()), flush=True)
         written += 1
-    if not written:
+    if not written and not args.only:
         sys.exit("no case written")
 
 
