@@ -299,9 +299,8 @@ module cbp_vn_array
     cycle_unused = '0;
     for (int k = 0; k < SLOTS; k++) begin
       cycle_share += CYCLE_SHARE_W'($signed(bank_share[k]));
-      if (weight_q2.unused[k]) begin
-        cycle_unused += CYCLE_SHARE_W'($signed(bank_share[k]));
-      end
+      // Masking the operand keeps the adds a plain chain, without a multiplexer after each
+      cycle_unused += weight_q2.unused[k] ? CYCLE_SHARE_W'($signed(bank_share[k])) : '0;
     end
   end
 

@@ -212,9 +212,8 @@ module cbp_vn_bank
     for (int group = 0; group < GROUPS; group++) begin
       group_share[group] = '0;
       for (int lane = 0; lane < GROUP; lane++) begin
-        if (b_post[group*GROUP+lane][POST_W-1]) begin
-          group_share[group] += GROUP_SHARE_W'($signed(b_prior[group*GROUP+lane]));
-        end
+        group_share[group] += b_post[group*GROUP+lane][POST_W-1] ?
+            GROUP_SHARE_W'($signed(b_prior[group*GROUP+lane])) : '0;
       end
     end
     bank_share = '0;
