@@ -8,6 +8,7 @@ rtl/chk/cbp_msg_store_chk.sv
 rtl/chk/cbp_relay_sel_chk.sv
 rtl/chk/cbp_vn_array_chk.sv
 rtl/chk/cbp_vn_bank_chk.sv
+rtl/chk/cbp_top_chk.sv
 rtl/chk/cbp_bank_mgr_bind.sv
 rtl/chk/cbp_cn_array_bind.sv
 rtl/chk/cbp_csr_bind.sv
@@ -17,3 +18,4 @@ rtl/chk/cbp_iter_ctrl_bind.sv
 rtl/chk/cbp_msg_store_bind.sv
 rtl/chk/cbp_relay_sel_bind.sv
 rtl/chk/cbp_vn_array_bind.sv
+rtl/chk/cbp_top_bind.sv

@@ -19,18 +19,18 @@ module cbp_formal_bank
     input cbp_settings_t settings,
     input logic          swap_req,
 
-    input logic [MB_MAX-1:0]  check_row_ready,
+    input logic [ MB_MAX-1:0] check_row_ready,
     input logic               check_valid,
-    input logic [ITER_W-1:0]  check_iter,
+    input logic [ ITER_W-1:0] check_iter,
     input logic [EPOCH_W-1:0] check_epoch,
     input logic [UNSAT_W-1:0] check_unsat,
 
-    input logic [SLOTS-1:0][ZMAX-1:0]             post_hd,
-    input logic [SLOTS-1:0][ZMAX-1:0][POST_W-1:0] post_post,
-    input logic                                   post_w_valid,
-    input logic [ITER_W-1:0]                      post_w_iter,
-    input logic [EPOCH_W-1:0]                     post_w_epoch,
-    input logic signed [WEIGHT_W-1:0]             post_w_value
+    input logic        [   SLOTS-1:0][ZMAX-1:0]             post_hd,
+    input logic        [   SLOTS-1:0][ZMAX-1:0][POST_W-1:0] post_post,
+    input logic                                             post_w_valid,
+    input logic        [  ITER_W-1:0]                       post_w_iter,
+    input logic        [ EPOCH_W-1:0]                       post_w_epoch,
+    input logic signed [WEIGHT_W-1:0]                       post_w_value
 );
 
   localparam int unsigned DEPTH = 4;
@@ -125,21 +125,21 @@ module cbp_formal_bank
   end
 
   // Bank of every syndrome from its last beat to its handoff, oldest first
-  logic             syn_end;
-  logic             handoff;
-  logic             bank_of_q [DEPTH];
-  logic [PTR_W-1:0] head_q;
-  logic [PTR_W-1:0] tail_q;
+  logic               syn_end;
+  logic               handoff;
+  logic               bank_of_q  [DEPTH];
+  logic [  PTR_W-1:0] head_q;
+  logic [  PTR_W-1:0] tail_q;
   logic [COUNT_W-1:0] count_q;
-  logic [1:0]       referenced;
+  logic [        1:0] referenced;
 
   assign syn_end = s_syn_tvalid && s_syn_tready && s_syn_tlast;
   assign handoff = result_bus.valid && result_bus.ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      head_q <= '0;
-      tail_q <= '0;
+      head_q  <= '0;
+      tail_q  <= '0;
       count_q <= '0;
     end else begin
       if (syn_end) begin
@@ -172,8 +172,8 @@ module cbp_formal_bank
   logic write_any;
   logic write_bank;
 
-  assign cfg_accept = s_cfg_tvalid && s_cfg_tready;
-  assign load_first = cfg_accept && !in_image_q && !finishing_q;
+  assign cfg_accept  = s_cfg_tvalid && s_cfg_tready;
+  assign load_first  = cfg_accept && !in_image_q && !finishing_q;
   assign load_active = in_image_q || finishing_q;
 
   always_ff @(posedge clk) begin
@@ -189,7 +189,7 @@ module cbp_formal_bank
       end
       if (u_bank_mgr.commit) finishing_q <= 1'b0;
       active_prev_q <= tbl_bus.active_bank;
-      load_prev_q <= load_active || load_first;
+      load_prev_q   <= load_active || load_first;
     end
   end
 

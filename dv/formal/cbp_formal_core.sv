@@ -52,14 +52,14 @@ module cbp_formal_core (
   cbp_iter_ctrl #(
       .RELAY(1'b1)
   ) u_iter_ctrl (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
-      .syn(syn_bus.ctrl),
-      .tbl(tbl_bus.ctrl),
-      .cmd(cmd_bus.ctrl),
+      .syn  (syn_bus.ctrl),
+      .tbl  (tbl_bus.ctrl),
+      .cmd  (cmd_bus.ctrl),
       .check(check_bus.ctrl),
-      .sel(sel_bus.ctrl),
-      .csr(csr_bus.ctrl),
+      .sel  (sel_bus.ctrl),
+      .csr  (csr_bus.ctrl),
       .trace(trace_bus.ctrl)
   );
 

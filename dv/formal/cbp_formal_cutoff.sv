@@ -64,15 +64,15 @@ module cbp_formal_cutoff
   end
 
   // Ages and cut-offs of the decode in flight
-  logic             decoding_q;
-  logic [AGE_W-1:0] own_age_q;
-  wide_t            own_cutoff_q;
-  wide_t            queue_cutoff;
-  logic             queue_counts;
-  logic             open_ok_q;
-  logic             iter_ok_q;
-  logic [      2:0] recent_start_q;
-  logic             settled;
+  logic              decoding_q;
+  logic  [AGE_W-1:0] own_age_q;
+  wide_t             own_cutoff_q;
+  wide_t             queue_cutoff;
+  logic              queue_counts;
+  logic              open_ok_q;
+  logic              iter_ok_q;
+  logic  [      2:0] recent_start_q;
+  logic              settled;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -107,7 +107,7 @@ module cbp_formal_cutoff
   wide_t queue_rem_expected_q;
 
   always_ff @(posedge clk) begin
-    own_rem_expected_q <= own_cutoff_q - wide_t'(own_age_q);
+    own_rem_expected_q   <= own_cutoff_q - wide_t'(own_age_q);
     queue_rem_expected_q <= queue_cutoff - wide_t'(queue_age);
   end
 

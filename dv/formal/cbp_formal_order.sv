@@ -12,25 +12,25 @@ module cbp_formal_order
     input logic [SYN_USER_W-1:0] s_syn_tuser,
     input logic                  m_cor_tready,
 
-    input cbp_settings_t                 settings,
-    input logic                          active_bank,
-    input logic            [1:0][1:0]    slot_valid,
-    input cbp_code_t       [1:0][1:0]    code,
-    input cbp_colmap_t     [1:0][1:0]    colmap,
-    input cbp_beat_t                     sched_beat,
+    input cbp_settings_t            settings,
+    input logic                     active_bank,
+    input logic          [1:0][1:0] slot_valid,
+    input cbp_code_t     [1:0][1:0] code,
+    input cbp_colmap_t   [1:0][1:0] colmap,
+    input cbp_beat_t                sched_beat,
 
-    input logic [MB_MAX-1:0]  check_row_ready,
+    input logic [ MB_MAX-1:0] check_row_ready,
     input logic               check_valid,
-    input logic [ITER_W-1:0]  check_iter,
+    input logic [ ITER_W-1:0] check_iter,
     input logic [EPOCH_W-1:0] check_epoch,
     input logic [UNSAT_W-1:0] check_unsat,
 
-    input logic [SLOTS-1:0][ZMAX-1:0]             post_hd,
-    input logic [SLOTS-1:0][ZMAX-1:0][POST_W-1:0] post_post,
-    input logic                                   post_w_valid,
-    input logic [ITER_W-1:0]                      post_w_iter,
-    input logic [EPOCH_W-1:0]                     post_w_epoch,
-    input logic signed [WEIGHT_W-1:0]             post_w_value
+    input logic        [   SLOTS-1:0][ZMAX-1:0]             post_hd,
+    input logic        [   SLOTS-1:0][ZMAX-1:0][POST_W-1:0] post_post,
+    input logic                                             post_w_valid,
+    input logic        [  ITER_W-1:0]                       post_w_iter,
+    input logic        [ EPOCH_W-1:0]                       post_w_epoch,
+    input logic signed [WEIGHT_W-1:0]                       post_w_value
 );
 
   localparam int unsigned DEPTH = 4;
@@ -116,18 +116,18 @@ module cbp_formal_order
   end
 
   // Expected sequence numbers, in acceptance order
-  logic                        syn_accept;
-  logic                        syn_end;
-  logic                        cor_accept;
-  logic                        cor_end;
-  logic                        in_packet_q;
-  logic [         SEQ_W-1:0]   first_seq_q;
-  logic [         SEQ_W-1:0]   packet_seq;
-  logic [         SEQ_W-1:0]   expected_q   [DEPTH];
-  logic [         PTR_W-1:0]   head_q;
-  logic [         PTR_W-1:0]   tail_q;
-  logic [       COUNT_W-1:0]   count_q;
-  logic [  BEAT_COUNT_W-1:0]   beat_q;
+  logic                    syn_accept;
+  logic                    syn_end;
+  logic                    cor_accept;
+  logic                    cor_end;
+  logic                    in_packet_q;
+  logic [       SEQ_W-1:0] first_seq_q;
+  logic [       SEQ_W-1:0] packet_seq;
+  logic [       SEQ_W-1:0] expected_q  [DEPTH];
+  logic [       PTR_W-1:0] head_q;
+  logic [       PTR_W-1:0] tail_q;
+  logic [     COUNT_W-1:0] count_q;
+  logic [BEAT_COUNT_W-1:0] beat_q;
 
   assign syn_accept = s_syn_tvalid && s_syn_tready;
   assign syn_end = syn_accept && s_syn_tlast;
@@ -180,7 +180,7 @@ module cbp_formal_order
   logic             egress_holds;
   logic             decode_holds;
   logic             ingress_holds;
-  logic [2:0]       ctrl_state;
+  logic [      2:0] ctrl_state;
   logic [PTR_W-1:0] decode_slot;
   logic [PTR_W-1:0] ingress_slot;
 
@@ -193,8 +193,7 @@ module cbp_formal_order
 
   always_comb begin
     if (rst_n && started_q) begin
-      assert (count_q == COUNT_W'(egress_holds) + COUNT_W'(decode_holds)
-          + COUNT_W'(ingress_holds));
+      assert (count_q == COUNT_W'(egress_holds) + COUNT_W'(decode_holds) + COUNT_W'(ingress_holds));
       assert (tail_q == head_q + PTR_W'(count_q));
       if (egress_holds) assert (u_core.u_egress.result_q.seq == expected_q[head_q]);
       if (decode_holds) assert (u_core.u_relay_sel.info_q.seq == expected_q[decode_slot]);

@@ -1,4 +1,5 @@
 [options]
+timeout 240
 mode prove
 depth 12
 

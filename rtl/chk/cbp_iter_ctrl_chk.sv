@@ -200,6 +200,8 @@ module cbp_iter_ctrl_chk
       vn_first |-> iter_allowed && now_q > cn_end_q);
   restart_within_deadline :
   assert property (@(posedge clk) disable iff (!rst_n) restart_sweep |-> iter_allowed_q);
+  command_before_cutoff :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd.cmd.valid |-> own_room > 0);
 
   // Stop
   stop_at_check_or_open_cut :
