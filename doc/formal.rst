@@ -36,7 +36,7 @@ Proofs
        ``C_q`` for a syndrome queued since ``y − 2`` or earlier
    * - ``steps``
      - ``cbp_iter_ctrl`` with ``cbp_sched_fetch``
-     - see below
+     - bounded, depth 64 from reset (abc bmc3)
      - every step starts only when its deadline decision allowed it, and every command of a
        step is issued within its worst case from that decision (24 cycles for an opening pass,
        56 for an iteration or a restart)
@@ -47,6 +47,17 @@ Proofs
      - no table write, slot commit or load start touches a bank that a queued or decoding
        syndrome is bound to, every write goes to the inactive bank, and the active bank never
        changes from the first beat of a load until its code is final
+
+The ``steps`` proof is bounded because the step length is a timing argument over up to 56
+cycles, which neither pdr nor k-induction closed within the time ``make formal`` may take. A
+decode starts at cycle 1 at the earliest and its opening pass at cycle 11, so 64 cycles cover
+the opening pass, the open cut-off, and at least the first 25 cycles of the first iteration for
+every ordering. A short ordering (a few beats without conflicts) runs several iterations and a
+restart within the bound, but a twelve-beat ordering with every beat in conflict does not
+finish its first iteration within it. We expect later steps to behave like the first ones,
+because the sequencer returns to the same state at every pass start and only the pass, leg and
+convergence counts differ, which the proof leaves free anyway. That is an argument and not part
+of the proof, and the simulation assertions cover the later steps in every top-level test.
 
 Together ``cutoff`` and ``steps`` give the deadline cut-off. A step that starts in cycle ``y``
 issues its last command by ``y + 23`` (opening pass) or ``y + 55`` (iteration, restart), at an
