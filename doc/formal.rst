@@ -7,7 +7,7 @@ Each proof wraps the units in a small harness in ``dv/formal`` that drives the d
 its own shadow state, for example a queue of the sequence numbers still owed a correction. No
 reduced-size build is needed, because the datapath is not in any proof. ``make formal`` runs
 every proof, writes ``build/formal/<proof>.log`` and fails on a failed, undecided or timed-out
-proof. Every proof is also written as a concurrent assertion in a bound checker, so the
+proof. The four proofs take about four minutes on one core. Every proof is also written as a concurrent assertion in a bound checker, so the
 top-level tests check it in simulation (see the last section).
 
 Proofs

@@ -9,8 +9,8 @@ formal: $(addprefix formal-,$(FORMAL_PROOFS))
 # The .sby scripts find the sources from their work directory, so it must be FORMAL_DIR/<proof>.
 # sby returns nonzero for a failed, undecided or timed-out proof.
 $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
-	mkdir -p $(FORMAL_DIR)
-	TMPDIR=/tmp sby -f -d $(FORMAL_DIR)/$* dv/formal/$*.sby > $(FORMAL_DIR)/$*.log 2>&1; \
+	@mkdir -p $(FORMAL_DIR)
+	@TMPDIR=/tmp sby -f -d $(FORMAL_DIR)/$* dv/formal/$*.sby > $(FORMAL_DIR)/$*.log 2>&1; \
 	  status=$$?; tail -n 4 $(FORMAL_DIR)/$*.log; \
 	  if [ $$status -ne 0 ]; then echo "formal $*: FAIL (sby status $$status)"; exit 1; fi; \
 	  echo "formal $*: PASS"
