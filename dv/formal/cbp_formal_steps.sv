@@ -17,10 +17,6 @@ module cbp_formal_steps
     input logic                        handoff
 );
 
-  // Steps are at most this long from their decision, so a syndrome queued for longer than this
-  // has been seen by the decision of the step in progress
-  localparam int unsigned STEP_SPAN = ITER_WORST + 2;
-
   cbp_syn_if syn_bus ();
   cbp_tbl_if tbl_bus ();
   cbp_cmd_if cmd_bus ();
@@ -159,7 +155,7 @@ module cbp_formal_steps
       end
     end
     // The queued syndrome holds still and ages until it is taken, and then leaves for a cycle.
-    // It may enter with any age, so the cut-off is reached within a few steps.
+    // It may enter with any age.
     if (started_q && prev_valid_q && !prev_take_q) begin
       assume (syn_valid);
       assume (syn_job == prev_job_q);
