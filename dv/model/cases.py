@@ -328,6 +328,10 @@ def fmt_packet(p):
 
 
 def write_case(folder, defn, build):
+    if "steps" in defn:
+        # cases built from steps cut their traffic by resets
+        from .reset_cases import write_steps_case
+        return write_steps_case(folder, defn, build)
     relay = export = build == "default"
     folder.mkdir(parents=True, exist_ok=True)
     seed = defn.get("seed", 1)

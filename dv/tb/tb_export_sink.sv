@@ -33,6 +33,8 @@ module tb_export_sink
   int unsigned line;
   int unsigned next_line;
   tb_pkg::export_item expected;
+  logic [EXP_USER_W-1:0] first_user;
+  tb_pkg::word_t received[tb_pkg::EXPORT_BEATS];
 
   initial next_line = 0;
 
@@ -48,46 +50,56 @@ module tb_export_sink
     return -1;
   endfunction
 
+  // A whole export is compared with its line once its last beat is in, because a reset may
+  // cut an export that the expected files leave out
+  function automatic void finish_export();
+    if (find_line(int'(first_user)) < 0) begin
+      tb_pkg::fail($sformatf("unexpected export %0d, seq %04h", tb_pkg::exports_received, first_user
+                   ));
+      tb_pkg::exports_received++;
+      return;
+    end
+    line = find_line(int'(first_user));
+    next_line = line + 1;
+    expected = tb_pkg::tc.exports[line];
+    tb_pkg::check(
+        first_user == expected.seq[EXP_USER_W-1:0], $sformatf(
+        "export %0d: tuser %04h, expected %04h", tb_pkg::exports_received, first_user, expected.seq
+        ));
+    for (int b = 0; b < tb_pkg::EXPORT_BEATS; b++) begin
+      tb_pkg::check(received[b] == expected.beats[b], $sformatf(
+                    "export seq %04h beat %0d: %016h, expected %016h",
+                    expected.seq,
+                    b,
+                    received[b],
+                    expected.beats[b]
+                    ));
+    end
+    tb_pkg::export_line_received[line] = 1;
+    tb_pkg::exports_received++;
+  endfunction
+
   // Monitor variables are updated in order within the edge, so they use blocking assignments.
   // verilator lint_off BLKSEQ
   always @(posedge clk) begin
     if (!rst_n) begin
       beat = 0;
     end else if (m_post_tvalid && m_post_tready) begin
-      if (beat == 0) begin
-        if (find_line(int'(m_post_tuser)) >= 0) begin
-          line = find_line(int'(m_post_tuser));
-          next_line = line + 1;
-          expected = tb_pkg::tc.exports[line];
-        end else begin
-          expected = null;
-          tb_pkg::fail($sformatf(
-                       "unexpected export %0d, seq %04h", tb_pkg::exports_received, m_post_tuser));
-        end
-      end
-
-      if (expected != null) begin
-        tb_pkg::check(m_post_tuser == expected.seq[EXP_USER_W-1:0], $sformatf(
-                      "export %0d beat %0d: tuser %04h, expected %04h",
-                      tb_pkg::exports_received,
-                      beat,
-                      m_post_tuser,
-                      expected.seq
-                      ));
-        tb_pkg::check(m_post_tdata == expected.beats[beat], $sformatf(
-                      "export seq %04h beat %0d: %016h, expected %016h",
-                      expected.seq,
-                      beat,
-                      m_post_tdata,
-                      expected.beats[beat]
-                      ));
-      end
+      if (beat == 0) first_user = m_post_tuser;
+      tb_pkg::check(
+          m_post_tuser == first_user, $sformatf(
+          "export beat %0d: tuser %04h, first beat had %04h", beat, m_post_tuser, first_user));
       tb_pkg::check(m_post_tlast == (beat == EXP_BEATS - 1), $sformatf(
                     "export beat %0d: tlast %0d", beat, m_post_tlast));
+      if (beat < tb_pkg::EXPORT_BEATS) received[beat] = m_post_tdata;
 
       if (m_post_tlast || beat == EXP_BEATS - 1) begin
-        if (expected != null) tb_pkg::export_line_received[line] = 1;
-        tb_pkg::exports_received++;
+        if (beat == EXP_BEATS - 1) begin
+          finish_export();
+        end else begin
+          tb_pkg::fail($sformatf("export seq %04h ends after %0d beats", first_user, beat + 1));
+          tb_pkg::exports_received++;
+        end
         beat = 0;
       end else begin
         beat++;

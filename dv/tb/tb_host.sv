@@ -128,6 +128,107 @@ module tb_host
       @(negedge clk);
   endtask
 
+  // Reset commands. While rst_n is low the host keeps a write, a read and a configuration beat
+  // on the bus, to show that no port takes them, and drops them before the first cycle after.
+  task automatic requests_in_reset(input logic on);
+    s_axil_awvalid = on;
+    s_axil_awaddr  = REG_BUDGET;
+    s_axil_wvalid  = on;
+    s_axil_wdata   = 32'h0000_0040;
+    s_axil_wstrb   = '1;
+    s_axil_arvalid = on;
+    s_axil_araddr  = REG_ID;
+    s_cfg_tvalid   = on;
+    s_cfg_tdata    = '0;
+    s_cfg_tlast    = on;
+  endtask
+
+  task automatic reset_at(input string when, input int length);
+    longint target;
+    target = tb_pkg::cycle;
+    if (when != "now") target = tb_pkg::traffic_start + longint'(tb_pkg::dec_value(when));
+    if (tb_pkg::cycle > target) begin
+      tb_pkg::fail(
+          $sformatf(
+          "reset_at %s: traffic cycle %0d has passed", when, tb_pkg::cycle - tb_pkg::traffic_start
+          ));
+    end
+    while (tb_pkg::cycle < target) @(negedge clk);
+    tb_pkg::reset_request = length;
+    requests_in_reset(1'b1);
+    wait (tb_pkg::reset_request == 0);
+    requests_in_reset(1'b0);
+  endtask
+
+  // Sends the first beats of an image, keeps the next one on the bus into a reset and drops
+  // the rest of the image. With every beat sent the reset lands while the checks finish.
+  task automatic load_reset(input string file, input int beats, input int length);
+    tb_pkg::text_file image;
+    image = new({tb_pkg::tc.folder, "/", file});
+    if (!image.found || beats < 1 || beats > image.lines.size()) begin
+      tb_pkg::fail($sformatf(
+                   "load_reset: %s is missing or shorter than %0d beats", image.path, beats));
+      return;
+    end
+    for (int n = 0; n < beats; n++) begin
+      s_cfg_tvalid = 1'b1;
+      s_cfg_tdata  = tb_pkg::hex_value(image.lines[n][0]);
+      s_cfg_tlast  = n == image.lines.size() - 1;
+      do @(posedge clk); while (!s_cfg_tready);
+      @(negedge clk);
+    end
+    s_cfg_tvalid = beats < image.lines.size();
+    s_cfg_tlast  = beats == image.lines.size() - 1;
+    if (s_cfg_tvalid) s_cfg_tdata = tb_pkg::hex_value(image.lines[beats][0]);
+    tb_pkg::reset_request = length;
+    @(negedge clk);
+    s_cfg_tvalid = 1'b0;
+    s_cfg_tlast  = 1'b0;
+    wait (tb_pkg::reset_request == 0);
+  endtask
+
+  // A write, a read and the first beat of an image in the same cycle. Made right after a
+  // reset, the port checker's record of that cycle must show every port taking its transfer.
+  task automatic access (input string tokens[$], input int line);
+    logic [AXIL_DATA_W-1:0] data;
+    logic [AXIL_DATA_W-1:0] value;
+    logic [AXIL_DATA_W-1:0] mask;
+    logic [1:0] resp;
+    longint first;
+    first = tb_pkg::cycle;
+    value = AXIL_DATA_W'(tb_pkg::hex_value(tokens[4]));
+    mask  = AXIL_DATA_W'(tb_pkg::hex_value(tokens[5]));
+    fork
+      axil_write(AXIL_ADDR_W'(tb_pkg::hex_value(tokens[1])), AXIL_DATA_W'(tb_pkg::hex_value(
+                 tokens[2])));
+      begin
+        axil_read(AXIL_ADDR_W'(tb_pkg::hex_value(tokens[3])), data, resp);
+        tb_pkg::check(resp == RESP_OKAY, $sformatf(
+                      "host.txt command %0d: read response %0d", line, resp));
+        tb_pkg::check((data & mask) == (value & mask), $sformatf(
+                      "host.txt command %0d: read %s gave %08h, expected %08h mask %08h",
+                      line,
+                      tokens[3],
+                      data,
+                      value,
+                      mask
+                      ));
+      end
+      load_image(tokens[6]);
+    join
+    tb_pkg::check(tb_pkg::first_cycle == first, $sformatf(
+                  "host.txt command %0d: access made in cycle %0d, first cycle after reset %0d",
+                  line,
+                  first,
+                  tb_pkg::first_cycle
+                  ));
+    tb_pkg::check(&tb_pkg::first_cycle_moves, $sformatf(
+                  "host.txt command %0d: first cycle after reset moved only %b (post_ready, cor_ready, syn, cfg, ar, w, aw)",
+                  line,
+                  tb_pkg::first_cycle_moves
+                  ));
+  endtask
+
   task automatic run_command(input string tokens[$], input int line);
     logic [AXIL_DATA_W-1:0] data;
     logic [AXIL_DATA_W-1:0] value;
@@ -165,6 +266,10 @@ module tb_host
         tb_pkg::reset_request = tb_pkg::dec_value(tokens[1]);
         wait (tb_pkg::reset_request == 0);
       end
+      "reset_at": reset_at(tokens[1], tb_pkg::dec_value(tokens[2]));
+      "load_reset":
+      load_reset(tokens[1], tb_pkg::dec_value(tokens[2]), tb_pkg::dec_value(tokens[3]));
+      "access": access (tokens, line);
       default: tb_pkg::fail($sformatf("host.txt command %0d: unknown command %s", line, tokens[0]));
     endcase
   endtask
@@ -174,6 +279,9 @@ module tb_host
       "write": return 2;
       "read": return 3;
       "load", "idle", "reset": return 1;
+      "reset_at": return 2;
+      "load_reset": return 3;
+      "access": return 6;
       default: return 0;
     endcase
   endfunction

@@ -12,6 +12,18 @@ package tb_pkg;
 
   typedef logic [63:0] word_t;
 
+  // Ports that take part in an access in the first cycle after reset
+  typedef enum int unsigned {
+    FIRST_AW,
+    FIRST_W,
+    FIRST_AR,
+    FIRST_CFG,
+    FIRST_SYN,
+    FIRST_COR_READY,
+    FIRST_POST_READY,
+    FIRST_CYCLE_PORTS
+  } first_cycle_t;
+
   // Result bookkeeping
   int unsigned checks = 0;
   // Latency of converged corrections, last syndrome beat to last correction beat
@@ -423,6 +435,12 @@ package tb_pkg;
   int reset_request = 0;
   bit export_line_received[int unsigned];
   bit export_skipped[int unsigned];
+
+  // Resets asked for by the host, and the handshakes seen in the first cycle after the latest
+  // reset (bit order of first_cycle_t)
+  int resets = 0;
+  longint first_cycle = -1;
+  bit [FIRST_CYCLE_PORTS-1:0] first_cycle_moves = '0;
   // verilator lint_on PROCASSINIT
 
   // A sequence number belongs to a batch of syndromes.txt that has been started

@@ -215,4 +215,54 @@ module tb_port_chk
   ) |-> s_axil_awready && s_axil_wready && s_axil_arready && s_syn_tready && s_cfg_tready)
   else tb_pkg::fail("an input port is not ready in the first cycle after reset");
 
+  // No handshake on any port while rst_n is low, spelled out per port so that a failure names it
+  a_no_aw_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !(s_axil_awvalid && s_axil_awready))
+  else tb_pkg::fail("AW transfer while rst_n is low");
+
+  a_no_w_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !(s_axil_wvalid && s_axil_wready))
+  else tb_pkg::fail("W transfer while rst_n is low");
+
+  a_no_ar_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !(s_axil_arvalid && s_axil_arready))
+  else tb_pkg::fail("AR transfer while rst_n is low");
+
+  a_no_cfg_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !(s_cfg_tvalid && s_cfg_tready))
+  else tb_pkg::fail("configuration beat accepted while rst_n is low");
+
+  a_no_syn_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !(s_syn_tvalid && s_syn_tready))
+  else tb_pkg::fail("syndrome beat accepted while rst_n is low");
+
+  a_no_cor_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !(m_cor_tvalid && m_cor_tready))
+  else tb_pkg::fail("correction beat sent while rst_n is low");
+
+  a_no_post_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !(m_post_tvalid && m_post_tready))
+  else tb_pkg::fail("export beat sent while rst_n is low");
+
+  // Record of the first cycle after every reset, read by the host's access command
+  logic rst_n_before;
+
+  always_ff @(posedge clk) rst_n_before <= rst_n;
+
+  // verilator lint_off BLKSEQ
+  always @(posedge clk) begin
+    if (rst_n && rst_n_before === 1'b0) begin
+      tb_pkg::first_cycle = tb_pkg::cycle;
+      tb_pkg::first_cycle_moves = '0;
+      tb_pkg::first_cycle_moves[tb_pkg::FIRST_AW] = s_axil_awvalid && s_axil_awready;
+      tb_pkg::first_cycle_moves[tb_pkg::FIRST_W] = s_axil_wvalid && s_axil_wready;
+      tb_pkg::first_cycle_moves[tb_pkg::FIRST_AR] = s_axil_arvalid && s_axil_arready;
+      tb_pkg::first_cycle_moves[tb_pkg::FIRST_CFG] = s_cfg_tvalid && s_cfg_tready;
+      tb_pkg::first_cycle_moves[tb_pkg::FIRST_SYN] = s_syn_tvalid && s_syn_tready;
+      tb_pkg::first_cycle_moves[tb_pkg::FIRST_COR_READY] = m_cor_tready;
+      tb_pkg::first_cycle_moves[tb_pkg::FIRST_POST_READY] = m_post_tready;
+    end
+  end
+  // verilator lint_on BLKSEQ
+
 endmodule

@@ -29,21 +29,28 @@ module tb_readout
     s_syn_tuser  = '0;
   end
 
-  // Driver, one batch of syndromes.txt per start command
+  // Driver, one batch of syndromes.txt per start command. A reset ends the batch: the packet
+  // being sent and the later packets of the batch are dropped.
   initial begin
     tb_pkg::syndrome_item item;
     longint next_cycle;
     logic [SYN_USER_W-1:0] user;
     int batch;
+    int batch_resets;
     batch = 0;
     wait (tb_pkg::tc != null);
     forever begin
       wait (tb_pkg::starts > batch);
-      next_cycle = tb_pkg::traffic_start;
+      next_cycle   = tb_pkg::traffic_start;
+      batch_resets = tb_pkg::resets;
       foreach (tb_pkg::tc.syndromes[n]) begin
         item = tb_pkg::tc.syndromes[n];
-        if (item.batch != batch) continue;
-        while (tb_pkg::cycle < next_cycle + longint'(item.gap)) @(negedge clk);
+        if (item.batch != batch || tb_pkg::resets != batch_resets) continue;
+        while (tb_pkg::cycle < next_cycle + longint'(item.gap)) begin
+          if (tb_pkg::resets != batch_resets) break;
+          @(negedge clk);
+        end
+        if (tb_pkg::resets != batch_resets) continue;
         user = {item.slot, item.seq[SEQ_W-1:0]};
         for (int b = 0; b < item.beats; b++) begin
           s_syn_tvalid = 1'b1;
@@ -51,9 +58,10 @@ module tb_readout
           s_syn_tlast  = b == item.beats - 1;
           s_syn_tuser  = user;
           if (item.change >= 0 && b >= item.change) s_syn_tuser[0] = ~user[0];
-          do @(posedge clk); while (!s_syn_tready);
+          do @(posedge clk); while (!s_syn_tready && rst_n);
           next_cycle = tb_pkg::cycle + 1;
           @(negedge clk);
+          if (tb_pkg::resets != batch_resets) break;
         end
         s_syn_tvalid = 1'b0;
         s_syn_tlast  = 1'b0;
