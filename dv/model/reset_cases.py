@@ -315,8 +315,13 @@ class StepCase:
         self.read("CAPABILITY", capability(self.relay, self.export))
         for index, step in enumerate(self.defn["steps"]):
             if "reset" in step and "batch" not in step:
-                self.host.cmd(f"reset_at now {step['reset'].get('cycles', 2)}")
-                self.after_reset(step["reset"])
+                reset = step["reset"]
+                if reset.get("pending", False):
+                    self.host.cmd(f"reset_pending {IRQ_ENABLE:02x} {ACCESS_IRQ:x} "
+                                  f"{REG['STATUS']:02x} {reset.get('cycles', 2)}")
+                else:
+                    self.host.cmd(f"reset_at now {reset.get('cycles', 2)}")
+                self.after_reset(reset)
             elif "load_reset" in step:
                 self.load_reset(step["load_reset"])
             elif "sweep" in step:

@@ -14,6 +14,11 @@ module tb_export_sink
 
   // Backpressure, seeded apart from the tracker so the two streams do not stall in step
   localparam int unsigned SEED_OFFSET = 7919;
+  // set after the host's commands of the falling edge, and high in the first cycle after reset
+  localparam int unsigned READY_DELAY = 1;
+  logic rst_n_sampled;
+
+  always @(posedge clk) rst_n_sampled <= rst_n;
 
   initial begin
     int percent;
@@ -25,7 +30,9 @@ module tb_export_sink
     void'($urandom(seed));
     forever begin
       @(negedge clk);
+      #(READY_DELAY);
       m_post_tready = percent >= 100 || ($urandom % 100) < percent;
+      if (rst_n && !rst_n_sampled) m_post_tready = 1'b1;
     end
   end
 

@@ -160,6 +160,42 @@ module tb_host
     requests_in_reset(1'b0);
   endtask
 
+  // A write and a read whose responses are left waiting, then a reset. Neither response may
+  // be offered while rst_n is low or after it.
+  task automatic reset_pending(input logic [AXIL_ADDR_W-1:0] write_addr,
+                               input logic [AXIL_DATA_W-1:0] write_data,
+                               input logic [AXIL_ADDR_W-1:0] read_addr, input int length);
+    bit address_done;
+    bit data_done;
+    bit read_done;
+    s_axil_bready = 1'b0;
+    s_axil_rready = 1'b0;
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr = write_addr;
+    s_axil_wvalid = 1'b1;
+    s_axil_wdata = write_data;
+    s_axil_wstrb = '1;
+    s_axil_arvalid = 1'b1;
+    s_axil_araddr = read_addr;
+    address_done = 0;
+    data_done = 0;
+    read_done = 0;
+    while (!(address_done && data_done && read_done)) begin
+      @(posedge clk);
+      if (s_axil_awvalid && s_axil_awready) address_done = 1;
+      if (s_axil_wvalid && s_axil_wready) data_done = 1;
+      if (s_axil_arvalid && s_axil_arready) read_done = 1;
+      @(negedge clk);
+      if (address_done) s_axil_awvalid = 1'b0;
+      if (data_done) s_axil_wvalid = 1'b0;
+      if (read_done) s_axil_arvalid = 1'b0;
+    end
+
+    while (!(s_axil_bvalid && s_axil_rvalid)) @(negedge clk);
+    tb_pkg::reset_request = length;
+    wait (tb_pkg::reset_request == 0);
+  endtask
+
   // Sends the first beats of an image, keeps the next one on the bus into a reset and drops
   // the rest of the image. With every beat sent the reset lands while the checks finish.
   task automatic load_reset(input string file, input int beats, input int length);
@@ -267,6 +303,11 @@ module tb_host
         wait (tb_pkg::reset_request == 0);
       end
       "reset_at": reset_at(tokens[1], tb_pkg::dec_value(tokens[2]));
+      "reset_pending": begin
+        reset_pending(AXIL_ADDR_W'(tb_pkg::hex_value(tokens[1])), AXIL_DATA_W'(tb_pkg::hex_value(
+                      tokens[2])), AXIL_ADDR_W'(tb_pkg::hex_value(tokens[3])), tb_pkg::dec_value(
+                      tokens[4]));
+      end
       "load_reset":
       load_reset(tokens[1], tb_pkg::dec_value(tokens[2]), tb_pkg::dec_value(tokens[3]));
       "access": access (tokens, line);
@@ -282,6 +323,7 @@ module tb_host
       "reset_at": return 2;
       "load_reset": return 3;
       "access": return 6;
+      "reset_pending": return 4;
       default: return 0;
     endcase
   endfunction

@@ -15,7 +15,14 @@ module tb_tracker
   localparam int unsigned STATUS_BEAT = COR_BEATS;
   localparam int unsigned CYCLES_MAX = (1 << CYCLES_W) - 1;
 
-  // Backpressure
+  // Backpressure. Ready is set a little after the falling edge, where a start command or the
+  // end of a reset made at that edge is already seen, and it is always high in the first cycle
+  // after a reset.
+  localparam int unsigned READY_DELAY = 1;
+  logic rst_n_sampled;
+
+  always @(posedge clk) rst_n_sampled <= rst_n;
+
   initial begin
     int percent;
     int unsigned seed;
@@ -26,11 +33,13 @@ module tb_tracker
     void'($urandom(seed));
     forever begin
       @(negedge clk);
+      #(READY_DELAY);
       m_cor_tready = percent >= 100 || ($urandom % 100) < percent;
       if (tb_pkg::traffic_start >= 0 &&
           tb_pkg::cycle - tb_pkg::traffic_start >= tb_pkg::tc.stall_first &&
           tb_pkg::cycle - tb_pkg::traffic_start < tb_pkg::tc.stall_first + tb_pkg::tc.stall_length)
         m_cor_tready = 1'b0;
+      if (rst_n && !rst_n_sampled) m_cor_tready = 1'b1;
     end
   end
 
