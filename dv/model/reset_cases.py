@@ -192,6 +192,7 @@ class StepCase:
         outcomes = system.run(packets)
         self.batch_outcomes.append(outcomes)
         self.host.cmd("start")
+        self.during(batch.get("during", []))
         if reset is None or reset.get("after") == "done":
             self.host.cmd("wait_done")
             self.expected += outcomes
@@ -209,6 +210,21 @@ class StepCase:
         self.add_batch(packets, outcomes)
         self.after_reset(reset)
         return outcomes
+
+    def during(self, operations):
+        """Host commands made while the batch runs. The model leaves them out, so they must not
+        change what the batch sends before its reset."""
+        for op in operations:
+            if "load" in op:
+                self.host.cmd(f"load slot{op['load']}.txt")
+                self.host.cmd("wait_load")
+            elif "swap" in op:
+                self.host.write("CONTROL", 1)
+            elif "read" in op:
+                name, value, mask = op["read"]
+                self.read(name, value, mask)
+            else:
+                raise ValueError(f"unknown operation {op}")
 
     # after a reset
 
