@@ -332,7 +332,14 @@ class StepCase:
         for index, step in enumerate(self.defn["steps"]):
             if "reset" in step and "batch" not in step:
                 reset = step["reset"]
-                if reset.get("pending", False):
+                if "half" in reset:
+                    # the stale half would turn the access write into a write of another value
+                    # or register
+                    stale = {"aw": REG["BUDGET"], "w": 0x15}[reset["half"]]
+                    self.host.cmd("reset_at now 1")
+                    self.host.cmd(f"reset_half {reset['half']} {stale:x} "
+                                  f"{reset.get('cycles', 2)}")
+                elif reset.get("pending", False):
                     self.host.cmd(f"reset_pending {IRQ_ENABLE:02x} {ACCESS_IRQ:x} "
                                   f"{REG['STATUS']:02x} {reset.get('cycles', 2)}")
                 else:

@@ -196,6 +196,29 @@ module tb_host
     wait (tb_pkg::reset_request == 0);
   endtask
 
+  // Only the address or only the data of a write, then a reset. A design that kept the half
+  // it took would pair it with the next write. Made right after a reset, where both channels
+  // must be ready.
+  task automatic reset_half(input string channel, input logic [AXIL_DATA_W-1:0] value,
+                            input int length);
+    if (channel == "aw") begin
+      s_axil_awvalid = 1'b1;
+      s_axil_awaddr  = value[AXIL_ADDR_W-1:0];
+    end else begin
+      s_axil_wvalid = 1'b1;
+      s_axil_wdata  = value;
+      s_axil_wstrb  = '1;
+    end
+    do
+      @(posedge clk);
+    while (!(s_axil_awvalid && s_axil_awready || s_axil_wvalid && s_axil_wready));
+    @(negedge clk);
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid = 1'b0;
+    tb_pkg::reset_request = length;
+    wait (tb_pkg::reset_request == 0);
+  endtask
+
   // Sends the first beats of an image, keeps the next one on the bus into a reset and drops
   // the rest of the image. With every beat sent the reset lands while the checks finish.
   task automatic load_reset(input string file, input int beats, input int length);
@@ -324,6 +347,7 @@ module tb_host
       "load_reset": return 3;
       "access": return 6;
       "reset_pending": return 4;
+      "reset_half": return 3;
       default: return 0;
     endcase
   endfunction
