@@ -195,6 +195,8 @@ class StepCase:
         self.during(batch.get("during", []))
         if reset is None or reset.get("after") == "done":
             self.host.cmd("wait_done")
+            if "irq" in batch:
+                self.host.cmd(f"irq {batch['irq']}")
             self.expected += outcomes
             self.counted += outcomes
             self.add_batch(packets, outcomes)
@@ -241,6 +243,7 @@ class StepCase:
             values.update(self.access(self.loaded[0]))
         for name, value in values.items():
             self.read(name, value)
+        self.host.cmd(f"irq {int(values['ERROR'] & values['IRQ_ENABLE'] != 0)}")
 
     def access(self, slot):
         """A write, a read, the first image beat and a syndrome beat in the first cycle.

@@ -348,6 +348,7 @@ module tb_host
       "access": return 6;
       "reset_pending": return 4;
       "reset_half": return 3;
+      "irq": return 1;
       default: return 0;
     endcase
   endfunction

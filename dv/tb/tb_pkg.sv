@@ -441,6 +441,9 @@ package tb_pkg;
   int resets = 0;
   longint first_cycle = -1;
   bit [FIRST_CYCLE_PORTS-1:0] first_cycle_moves = '0;
+  // irq level the port checker compares at the next rising edge, asked for by the host
+  bit irq_check_due = 0;
+  bit irq_expected = 0;
   // verilator lint_on PROCASSINIT
 
   // A sequence number belongs to a batch of syndromes.txt that has been started

@@ -249,8 +249,19 @@ module tb_port_chk
 
   always_ff @(posedge clk) rst_n_before <= rst_n;
 
+  // ERROR and IRQ_ENABLE are 0 once a reset edge has passed, so irq is low from the second
+  // cycle of a reset to the first cycle after it
+  a_irq_low_after_reset_edge :
+  assert property (@(posedge clk) rst_n_before === 1'b0 |-> !irq)
+  else tb_pkg::fail($sformatf("cycle %0d: irq high after a reset edge", tb_pkg::cycle));
+
   // verilator lint_off BLKSEQ
   always @(posedge clk) begin
+    if (tb_pkg::irq_check_due) begin
+      tb_pkg::check(irq === tb_pkg::irq_expected, $sformatf(
+                    "cycle %0d: irq %b, expected %b", tb_pkg::cycle, irq, tb_pkg::irq_expected));
+      tb_pkg::irq_check_due = 0;
+    end
     if (rst_n && rst_n_before === 1'b0) begin
       tb_pkg::first_cycle = tb_pkg::cycle;
       tb_pkg::first_cycle_moves = '0;
