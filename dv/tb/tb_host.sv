@@ -248,7 +248,7 @@ module tb_host
 
   // A write, a read and the first beat of an image in the same cycle. Made right after a
   // reset, the port checker's record of that cycle must show every port taking its transfer.
-  task automatic access (input string tokens[$], input int line);
+  task automatic access_all(input string tokens[$], input int line);
     logic [AXIL_DATA_W-1:0] data;
     logic [AXIL_DATA_W-1:0] value;
     logic [AXIL_DATA_W-1:0] mask;
@@ -333,7 +333,16 @@ module tb_host
       end
       "load_reset":
       load_reset(tokens[1], tb_pkg::dec_value(tokens[2]), tb_pkg::dec_value(tokens[3]));
-      "access": access (tokens, line);
+      "access": access_all(tokens, line);
+      "reset_half": begin
+        reset_half(tokens[1], AXIL_DATA_W'(tb_pkg::hex_value(tokens[2])), tb_pkg::dec_value(
+                   tokens[3]));
+      end
+      "irq": begin
+        tb_pkg::irq_expected  = tb_pkg::dec_value(tokens[1]) != 0;
+        tb_pkg::irq_check_due = 1;
+        @(negedge clk);
+      end
       default: tb_pkg::fail($sformatf("host.txt command %0d: unknown command %s", line, tokens[0]));
     endcase
   endtask

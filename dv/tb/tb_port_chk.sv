@@ -250,9 +250,10 @@ module tb_port_chk
   always_ff @(posedge clk) rst_n_before <= rst_n;
 
   // ERROR and IRQ_ENABLE are 0 once a reset edge has passed, so irq is low from the second
-  // cycle of a reset to the first cycle after it
+  // cycle of a reset to the first cycle after it. The first edge of the power-on reset is left
+  // out because rst_n_before starts random.
   a_irq_low_after_reset_edge :
-  assert property (@(posedge clk) rst_n_before === 1'b0 |-> !irq)
+  assert property (@(posedge clk) tb_pkg::cycle > 0 && rst_n_before === 1'b0 |-> !irq)
   else tb_pkg::fail($sformatf("cycle %0d: irq high after a reset edge", tb_pkg::cycle));
 
   // verilator lint_off BLKSEQ
