@@ -328,6 +328,10 @@ def fmt_packet(p):
 
 
 def write_case(folder, defn, build):
+    if defn.get("host") == "swap":
+        # the swap cases load both banks and script the swaps themselves
+        from . import swap_cases
+        return swap_cases.write_case(folder, defn, build)
     relay = export = build == "default"
     folder.mkdir(parents=True, exist_ok=True)
     seed = defn.get("seed", 1)

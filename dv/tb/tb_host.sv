@@ -165,7 +165,7 @@ module tb_host
         tb_pkg::reset_request = tb_pkg::dec_value(tokens[1]);
         wait (tb_pkg::reset_request == 0);
       end
-      default: tb_pkg::fail($sformatf("host.txt command %0d: unknown command %s", line, tokens[0]));
+      default: run_swap_command(tokens, line);
     endcase
   endtask
 
@@ -174,6 +174,116 @@ module tb_host
       "write": return 2;
       "read": return 3;
       "load", "idle", "reset": return 1;
+      default: return swap_arguments_of(command);
+    endcase
+  endfunction
+
+  // Commands with cycle-exact timing for the bank swap cases
+
+  // Image with an optional write whose response cycle must accept beat hold_beat, and an
+  // optional window for the cycle the first beat is accepted
+  task automatic send_image(input string file, input int hold_beat,
+                            input logic [AXIL_ADDR_W-1:0] addr, input logic [AXIL_DATA_W-1:0] data,
+                            input bit timed, input longint first, input longint last);
+    tb_pkg::text_file image;
+    bit write_done;
+    longint response;
+    longint origin;
+    image = new({tb_pkg::tc.folder, "/", file});
+    if (!image.found || image.lines.size() == 0) begin
+      tb_pkg::fail($sformatf("missing or empty image %s", image.path));
+      return;
+    end
+    write_done = 1;
+    response = -1;
+    foreach (image.lines[n]) begin
+      if (n == hold_beat) begin
+        s_cfg_tvalid = 1'b0;
+        s_cfg_tlast  = 1'b0;
+        write_done   = 0;
+        fork
+          begin
+            axil_write(addr, data);
+            write_done = 1;
+          end
+        join_none
+        while (!s_axil_bvalid) @(negedge clk);
+        response = tb_pkg::cycle;
+      end
+      s_cfg_tvalid = 1'b1;
+      s_cfg_tdata  = tb_pkg::hex_value(image.lines[n][0]);
+      s_cfg_tlast  = n == image.lines.size() - 1;
+      do @(posedge clk); while (!s_cfg_tready);
+      if (n == hold_beat) begin
+        tb_pkg::check(tb_pkg::cycle == response, $sformatf(
+                      "%s beat %0d: accepted in cycle %0d, write response in cycle %0d",
+                      file,
+                      n,
+                      tb_pkg::cycle,
+                      response
+                      ));
+      end
+      if (n == 0 && timed) begin
+        origin = tb_pkg::release_origin > tb_pkg::traffic_start ? tb_pkg::release_origin :
+            tb_pkg::traffic_start;
+        tb_pkg::check(tb_pkg::cycle - origin >= first && tb_pkg::cycle - origin <= last,
+                      $sformatf(
+                      "%s: first beat accepted in cycle %0d, expected %0d to %0d",
+                      file,
+                      tb_pkg::cycle - origin,
+                      first,
+                      last
+                      ));
+      end
+      @(negedge clk);
+    end
+    s_cfg_tvalid = 1'b0;
+    s_cfg_tlast  = 1'b0;
+    wait (write_done);
+  endtask
+
+  task automatic run_swap_command(input string tokens[$], input int line);
+    longint target;
+    case (tokens[0])
+      "idle_until": begin
+        target = longint'(tb_pkg::dec_value(tokens[1]));
+        tb_pkg::check(tb_pkg::cycle - tb_pkg::traffic_start <= target, $sformatf(
+                      "host.txt command %0d: idle_until %0d reached in traffic cycle %0d",
+                      line,
+                      target,
+                      tb_pkg::cycle - tb_pkg::traffic_start
+                      ));
+        while (tb_pkg::cycle - tb_pkg::traffic_start < target) @(negedge clk);
+      end
+      "park": begin
+        tb_pkg::park_beat[int'(tb_pkg::hex_value(tokens[1]))] = tb_pkg::dec_value(tokens[2]);
+      end
+      "write_release": begin
+        wait (tb_pkg::parked);
+        tb_pkg::release_armed = 1;
+        axil_write(AXIL_ADDR_W'(tb_pkg::hex_value(tokens[1])), AXIL_DATA_W'(tb_pkg::hex_value(
+                   tokens[2])));
+        tb_pkg::check(!tb_pkg::parked && !tb_pkg::release_armed, $sformatf(
+                      "host.txt command %0d: the write response released no syndrome beat", line));
+      end
+      "load_write": begin
+        send_image(tokens[1], tb_pkg::dec_value(tokens[2]), AXIL_ADDR_W'(tb_pkg::hex_value(
+                   tokens[3])), AXIL_DATA_W'(tb_pkg::hex_value(tokens[4])), 0, 0, 0);
+      end
+      "load_window": begin
+        send_image(tokens[1], -1, '0, '0, 1, longint'(tb_pkg::dec_value(tokens[2])),
+                   longint'(tb_pkg::dec_value(tokens[3])));
+      end
+      default: tb_pkg::fail($sformatf("host.txt command %0d: unknown command %s", line, tokens[0]));
+    endcase
+  endtask
+
+  function automatic int swap_arguments_of(input string command);
+    case (command)
+      "idle_until": return 1;
+      "park", "write_release": return 2;
+      "load_window": return 3;
+      "load_write": return 4;
       default: return 0;
     endcase
   endfunction

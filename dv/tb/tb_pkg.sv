@@ -425,6 +425,15 @@ package tb_pkg;
   bit export_skipped[int unsigned];
   // verilator lint_on PROCASSINIT
 
+  // Syndrome beats held back until a host write releases them, and the origin of the
+  // load_window cycles (traffic start, or the response cycle of the last write_release)
+  // verilator lint_off PROCASSINIT
+  int park_beat[int unsigned];
+  bit parked = 0;
+  bit release_armed = 0;
+  longint release_origin = 0;
+  // verilator lint_on PROCASSINIT
+
   // A sequence number belongs to a batch of syndromes.txt that has been started
   function automatic bit seq_started(input int unsigned seq);
     foreach (tc.syndromes[n]) begin

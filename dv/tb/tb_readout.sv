@@ -29,12 +29,37 @@ module tb_readout
     s_syn_tuser  = '0;
   end
 
+  // Parked beat: tvalid stays low until the response of the host's armed write is seen, so
+  // the beat is offered in exactly the cycle that write takes effect
+  task automatic hold_for_write();
+    s_syn_tvalid = 1'b0;
+    s_syn_tlast = 1'b0;
+    tb_pkg::parked = 1;
+    while (!(tb_pkg::release_armed && s_axil_bvalid)) @(negedge clk);
+    tb_pkg::parked = 0;
+    tb_pkg::release_armed = 0;
+  endtask
+
+  function automatic void check_release(input int unsigned seq, input int b,
+                                        input longint response);
+    tb_pkg::check(tb_pkg::cycle == response, $sformatf(
+                  "seq %04h beat %0d: accepted in cycle %0d, write response in cycle %0d",
+                  seq,
+                  b,
+                  tb_pkg::cycle,
+                  response
+                  ));
+    tb_pkg::release_origin = tb_pkg::cycle;
+  endfunction
+
   // Driver, one batch of syndromes.txt per start command
   initial begin
     tb_pkg::syndrome_item item;
     longint next_cycle;
     logic [SYN_USER_W-1:0] user;
     int batch;
+    bit released;
+    longint release_cycle;
     batch = 0;
     wait (tb_pkg::tc != null);
     forever begin
@@ -46,12 +71,19 @@ module tb_readout
         while (tb_pkg::cycle < next_cycle + longint'(item.gap)) @(negedge clk);
         user = {item.slot, item.seq[SEQ_W-1:0]};
         for (int b = 0; b < item.beats; b++) begin
+          released = 0;
+          if (tb_pkg::park_beat.exists(item.seq) && tb_pkg::park_beat[item.seq] == b) begin
+            hold_for_write();
+            released = 1;
+            release_cycle = tb_pkg::cycle;
+          end
           s_syn_tvalid = 1'b1;
           s_syn_tdata  = (b < tb_pkg::ROWS) ? item.rows[b] : '0;
           s_syn_tlast  = b == item.beats - 1;
           s_syn_tuser  = user;
           if (item.change >= 0 && b >= item.change) s_syn_tuser[0] = ~user[0];
           do @(posedge clk); while (!s_syn_tready);
+          if (released) check_release(item.seq, b, release_cycle);
           next_cycle = tb_pkg::cycle + 1;
           @(negedge clk);
         end
