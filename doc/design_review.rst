@@ -67,7 +67,8 @@ Findings
      - serious
      - A swap takes effect in the cycle it is written and is refused during a load. A
        syndrome whose last beat shares that cycle binds to the old bank.
-     - not yet written (swap mid-packet, at a last beat, with a syndrome queued, during a load)
+     - ``swap_mid_packet``, ``swap_last_beat``, ``swap_queued``, ``swap_during_load``,
+       ``swap_hold_off``, ``swap_no_valid_slot``
    * - DR-8
      - Rows of weights 24, 24, 24, 8 and eight rows of weight 2 cannot be packed into 12 beats
        with contiguous rows, two rows per beat.
@@ -87,7 +88,8 @@ Findings
        slot rewrote it in the middle of a correction.
      - serious
      - Winners and the export buffer are written in natural column order at copy time.
-     - not yet written (reload of the old bank's slot while its correction and export leave)
+     - ``swap_reload_export`` (the reloaded slot also gets a new column map),
+       ``swap_last_beat``
    * - DR-11
      - A dropped variable-node pass keeps finalizing columns after the next initialization
        sweep and overwrites the fresh totals.
@@ -143,7 +145,7 @@ specification before the affected RTL was written.
      - serious
      - A first configuration beat accepted in the swap cycle counts as a load in progress, so
        the swap is refused and flagged.
-     - not yet written (swap and first config beat in one cycle)
+     - ``swap_first_cfg_beat``
    * - DR-17
      - ALPHA, the iteration caps, LEGS, SOLUTIONS and BUDGET written in the middle of a decode
        have no defined point of effect, so rows of one pass can be scaled differently and a
