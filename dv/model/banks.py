@@ -147,6 +147,9 @@ class SwapSystem(cm.System):
 
     def _run_event(self, event, when):
         kind = event["kind"]
+        if event.get("at") is not None:
+            # the testbench counts load windows from the traffic start after an idle_until
+            self.origin = 0
         if kind == "swap_at":
             lo, hi = when[0] + 1, when[1] + self.write_span
             self._swap(lo, hi)
@@ -158,6 +161,8 @@ class SwapSystem(cm.System):
             self.origin = w
         elif kind in ("load", "load_swap"):
             self._load(event, when)
+        elif kind == "load_held_swap":
+            self._held_swap(event, when)
         elif kind == "status_at":
             event["window"] = (when[0], when[1] + self.write_span)
             self.host_free = (when[0] + 2, when[1] + self.write_span + 1)
@@ -209,6 +214,19 @@ class SwapSystem(cm.System):
             w = first[0] + event["beat"] + self.park_delay
             self.state.refused += 1
             self.swaps.append((w, w, False))
+
+    def _held_swap(self, event, when):
+        """An image offered to a held-off port while a swap is written. A load starts only
+        with its first beat, so an accepted swap sends the image to the bank that is inactive
+        then."""
+        lo, hi = when[0] + 1, when[1] + self.write_span
+        waiting = [h for b, a, h in self.refs if b == self.state.inactive and a <= when[1]]
+        if None in waiting and not self.lookahead or not waiting or (
+                None not in waiting and max(waiting) < hi + 2):
+            raise ValueError("load_held_swap needs the port held off past the swap")
+        self._swap(lo, hi)
+        self.host_free = (lo + 1, hi + 1)
+        self._load(event, (lo + 1, hi + 1))
 
     def _finish_loads(self, before):
         for load in self.loads:

@@ -10,6 +10,7 @@ from . import cbp_model as cm
 from . import tables
 
 CONTROL_SWAP = 1
+CONTROL_CLEAR = 2
 ERROR_SWAP_REFUSED = 1
 IDLE_STATUS_MASK = 0xF1F
 
@@ -103,6 +104,19 @@ class Writer:
         self.after_load()
         self.read_idle_state()
 
+    def step_control(self, value):
+        self.host.write("CONTROL", value)
+        if value & CONTROL_SWAP:
+            before = self.state.refused
+            self.state.swap()
+            self.swap_error |= self.state.refused > before
+        if value & CONTROL_CLEAR:
+            # the clear wins over the refusal counted in the same cycle
+            if self.outcomes:
+                raise ValueError("a counter clear after traffic would upset the final reads")
+            self.state.refused = 0
+        self.read_idle_state()
+
     def step_clear(self):
         self.host.write("ERROR", ERROR_SWAP_REFUSED)
         self.swap_error = False
@@ -137,6 +151,10 @@ class Writer:
                 name, beat = item["load_swap"]
                 events.append({"kind": "load_swap", "name": name, "beat": beat,
                                "at": item.get("at"), "image": self.images[name]})
+            elif "load_held_swap" in item:
+                name = item["load_held_swap"]
+                events.append({"kind": "load_held_swap", "name": name, "at": item.get("at"),
+                               "image": self.images[name]})
             elif "status_at" in item:
                 events.append({"kind": "status_at", "at": item["status_at"]})
             else:
@@ -151,8 +169,9 @@ class Writer:
 
     @staticmethod
     def signature(sim, outcomes):
-        outs = [(o.seq, o.status, tuple(o.columns), tuple(o.export or ()), o.bank)
-                for o in outcomes]
+        # the testbench checks CYCLES and LATE against its own measured age
+        outs = [(o.seq, o.status & ~cm.TIMING_MASK, tuple(o.columns), tuple(o.export or ()),
+                 o.bank) for o in outcomes]
         events = [(e["kind"], e.get("first"), e.get("window") and sim.status_read(e["window"]))
                   for e in sim.events]
         return outs, events, sim.swaps and [ok for _, _, ok in sim.swaps], sim.state.refused
@@ -169,6 +188,9 @@ class Writer:
                 raise cm.AmbiguousTiming("outcome depends on the register port's response time")
             if [o.d0 for o in outcomes] != [o.d0 for o in other_outcomes]:
                 self.exact_d0 = False
+            for out, other in zip(outcomes, other_outcomes):
+                if (out.status ^ other.status) & cm.TIMING_MASK:
+                    out.mask &= ~cm.TIMING_MASK
 
         for k, event in enumerate(sim.events):
             if event["kind"] == "swap_with":
@@ -189,6 +211,8 @@ class Writer:
                 self.host.cmd(f"load_window {event['name']}.txt {first} {last}")
             elif kind == "load_swap":
                 self.host.cmd(f"load_write {event['name']}.txt {event['beat']} {control}")
+            elif kind == "load_held_swap":
+                self.host.cmd(f"load_with_write {event['name']}.txt {control}")
             elif kind == "status_at":
                 value, mask = sim.status_read(event["window"])
                 self.host.read("STATUS", value, mask)
@@ -228,6 +252,8 @@ class Writer:
                 self.step_load(step["load"])
             elif "load_swap" in step:
                 self.step_load(*step["load_swap"])
+            elif "control" in step:
+                self.step_control(step["control"])
             elif "clear_error" in step:
                 self.step_clear()
             elif "traffic" in step:

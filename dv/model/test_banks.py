@@ -95,3 +95,15 @@ def test_load_held_off_until_handoff(two_banks):
     assert h > 40
     assert events and sim.events[1]["first"] == (h, h + 1)
     assert sim.state.tables[(1, 0)] is image[0]
+
+
+def test_held_image_goes_to_bank_inactive_at_first_beat(two_banks):
+    state, first, _ = two_banks
+    image = (small(7), tables.OK)
+    events = [{"kind": "swap_at", "at": 20},
+              {"kind": "load_held_swap", "name": "c", "at": 40, "image": image}]
+    sim, outs = run(state, events, [packet(1, 0)])
+    assert outs[0].table is first
+    assert sim.state.active == 1
+    assert sim.state.tables[(0, 0)] is image[0] and sim.state.tables[(1, 0)] is first
+    assert sim.state.load_result == 1 << 8

@@ -195,7 +195,7 @@ module tb_host
       return;
     end
     write_done = 1;
-    response = -1;
+    response   = -1;
     foreach (image.lines[n]) begin
       if (n == hold_beat) begin
         s_cfg_tvalid = 1'b0;
@@ -226,13 +226,56 @@ module tb_host
       if (n == 0 && timed) begin
         origin = tb_pkg::release_origin > tb_pkg::traffic_start ? tb_pkg::release_origin :
             tb_pkg::traffic_start;
-        tb_pkg::check(tb_pkg::cycle - origin >= first && tb_pkg::cycle - origin <= last,
-                      $sformatf(
+        tb_pkg::check(tb_pkg::cycle - origin >= first && tb_pkg::cycle - origin <= last, $sformatf(
                       "%s: first beat accepted in cycle %0d, expected %0d to %0d",
                       file,
                       tb_pkg::cycle - origin,
                       first,
                       last
+                      ));
+      end
+      @(negedge clk);
+    end
+    s_cfg_tvalid = 1'b0;
+    s_cfg_tlast  = 1'b0;
+    wait (write_done);
+  endtask
+
+  // Image whose first beat waits at the port while a write is made; the beat must get in
+  // only after the write has taken effect
+  task automatic load_with_write(input string file, input logic [AXIL_ADDR_W-1:0] addr,
+                                 input logic [AXIL_DATA_W-1:0] data);
+    tb_pkg::text_file image;
+    bit write_done;
+    longint response;
+    image = new({tb_pkg::tc.folder, "/", file});
+    if (!image.found || image.lines.size() == 0) begin
+      tb_pkg::fail($sformatf("missing or empty image %s", image.path));
+      return;
+    end
+    write_done = 0;
+    response   = -1;
+    fork
+      begin
+        axil_write(addr, data);
+        write_done = 1;
+      end
+      begin
+        while (!s_axil_bvalid) @(negedge clk);
+        response = tb_pkg::cycle;
+      end
+    join_none
+    foreach (image.lines[n]) begin
+      s_cfg_tvalid = 1'b1;
+      s_cfg_tdata  = tb_pkg::hex_value(image.lines[n][0]);
+      s_cfg_tlast  = n == image.lines.size() - 1;
+      do @(posedge clk); while (!s_cfg_tready);
+      if (n == 0) begin
+        tb_pkg::check(response >= 0 && tb_pkg::cycle > response, $sformatf(
+                      "%s: first beat accepted in cycle %0d, write response in cycle %0d",
+                      file,
+                      tb_pkg::cycle,
+                      response
                       ));
       end
       @(negedge clk);
@@ -254,6 +297,7 @@ module tb_host
                       tb_pkg::cycle - tb_pkg::traffic_start
                       ));
         while (tb_pkg::cycle - tb_pkg::traffic_start < target) @(negedge clk);
+        tb_pkg::release_origin = 0;
       end
       "park": begin
         tb_pkg::park_beat[int'(tb_pkg::hex_value(tokens[1]))] = tb_pkg::dec_value(tokens[2]);
@@ -267,8 +311,12 @@ module tb_host
                       "host.txt command %0d: the write response released no syndrome beat", line));
       end
       "load_write": begin
-        send_image(tokens[1], tb_pkg::dec_value(tokens[2]), AXIL_ADDR_W'(tb_pkg::hex_value(
-                   tokens[3])), AXIL_DATA_W'(tb_pkg::hex_value(tokens[4])), 0, 0, 0);
+        send_image(tokens[1], tb_pkg::dec_value(tokens[2]), AXIL_ADDR_W'(tb_pkg::hex_value(tokens[3]
+                   )), AXIL_DATA_W'(tb_pkg::hex_value(tokens[4])), 0, 0, 0);
+      end
+      "load_with_write": begin
+        load_with_write(tokens[1], AXIL_ADDR_W'(tb_pkg::hex_value(tokens[2])),
+                        AXIL_DATA_W'(tb_pkg::hex_value(tokens[3])));
       end
       "load_window": begin
         send_image(tokens[1], -1, '0, '0, 1, longint'(tb_pkg::dec_value(tokens[2])),
@@ -282,7 +330,7 @@ module tb_host
     case (command)
       "idle_until": return 1;
       "park", "write_release": return 2;
-      "load_window": return 3;
+      "load_window", "load_with_write": return 3;
       "load_write": return 4;
       default: return 0;
     endcase

@@ -426,7 +426,7 @@ package tb_pkg;
   // verilator lint_on PROCASSINIT
 
   // Syndrome beats held back until a host write releases them, and the origin of the
-  // load_window cycles (traffic start, or the response cycle of the last write_release)
+  // load_window cycles (the response cycle of a write_release, 0 for the traffic start)
   // verilator lint_off PROCASSINIT
   int park_beat[int unsigned];
   bit parked = 0;
