@@ -67,8 +67,9 @@ Findings
      - serious
      - A swap takes effect in the cycle it is written and is refused during a load. A
        syndrome whose last beat shares that cycle binds to the old bank.
-     - ``swap_mid_packet``, ``swap_last_beat``, ``swap_queued``, ``swap_during_load``,
-       ``swap_hold_off``, ``swap_no_valid_slot``
+     - ``swap_mid_packet``, ``swap_last_beat``, ``swap_last_beat_queued``, ``swap_queued``,
+       ``swap_during_load``, ``swap_hold_off``, ``swap_no_valid_slot``, ``swap_slot_invalid``,
+       ``swap_back_and_forth``, ``swap_while_load_waits``
    * - DR-8
      - Rows of weights 24, 24, 24, 8 and eight rows of weight 2 cannot be packed into 12 beats
        with contiguous rows, two rows per beat.
