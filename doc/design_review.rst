@@ -90,6 +90,7 @@ Findings
      - serious
      - Winners and the export buffer are written in natural column order at copy time.
      - ``swap_reload_export`` (the reloaded slot also gets a new column map),
+       ``swap_reload_stalled`` (the correction waits in the egress through the reload),
        ``swap_last_beat``
    * - DR-11
      - A dropped variable-node pass keeps finalizing columns after the next initialization

@@ -97,8 +97,9 @@ class SwapSystem(cm.System):
     """
 
     def __init__(self, state, settings, relay, export, events, park_delay, write_span,
-                 prev_seq=None):
-        super().__init__({}, state.active, settings, relay, export, prev_seq=prev_seq)
+                 prev_seq=None, cor_stall=None):
+        super().__init__({}, state.active, settings, relay, export, cor_stall=cor_stall,
+                         prev_seq=prev_seq)
         self.state = state
         self.events = [dict(e) for e in events]
         self.park_delay = park_delay

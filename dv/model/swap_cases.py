@@ -47,6 +47,8 @@ class Writer:
         self.d0_lines = []
         self.exact_d0 = True
         self.notes = []
+        # a tracker stall window repeats in every batch, counted from its start
+        self.cor_stall = tuple(defn["cor_stall"]) if "cor_stall" in defn else None
 
     # tables
 
@@ -163,7 +165,8 @@ class Writer:
 
     def simulate(self, packets, events, delay):
         sim = banks.SwapSystem(copy.deepcopy(self.state), self.stored, self.relay, self.export,
-                               events, delay, cases.WRITE_SPAN, prev_seq=self.prev_seq)
+                               events, delay, cases.WRITE_SPAN, prev_seq=self.prev_seq,
+                               cor_stall=self.cor_stall)
         outcomes = sim.run(packets)
         return sim, outcomes
 
@@ -270,12 +273,15 @@ class Writer:
         (folder / "host.txt").write_text(host.text())
         (folder / "syndromes.txt").write_text("\n".join(self.syndrome_lines) + "\n")
         keys = {"cor_ready": "always", "post_ready": "always", "seed": self.seed,
-                "max_cycles": self.defn.get("max_cycles", 200000), "check_bound": 1,
+                "max_cycles": self.defn.get("max_cycles", 200000),
+                "check_bound": int(self.cor_stall is None),
                 "exact_d0": int(self.exact_d0), "export_exact": 1}
+        if self.cor_stall is not None:
+            keys["cor_stall"] = f"{self.cor_stall[0]} {self.cor_stall[1]}"
         (folder / "settings.txt").write_text("".join(f"{k} {v}\n" for k, v in keys.items()))
         with open(folder / "expected.txt", "w") as f:
             for out in self.outcomes:
-                if out.last_beat_age > out.settings.budget:
+                if self.cor_stall is None and out.last_beat_age > out.settings.budget:
                     raise ValueError(f"model misses the bound for {out.seq:x}")
                 cols = " ".join(f"{c:x}" for c in out.columns)
                 f.write(f"{out.seq:x} {out.status:x} {out.mask:x} {cols}\n")
