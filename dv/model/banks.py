@@ -70,6 +70,7 @@ class Load:
             # the held beat waits for the write response, which stretches the load
             self.last = (self.last[0] + write_at[0], self.last[1] + write_at[1])
         self.final = (self.last[0], self.last[1] + CHECK_CYCLES)
+        self.done = False
 
     def in_progress(self, w):
         if self.first[1] <= w <= self.last[0]:
@@ -231,7 +232,7 @@ class SwapSystem(cm.System):
 
     def _finish_loads(self, before):
         for load in self.loads:
-            if load.final[1] < before and not getattr(load, "done", False):
+            if load.final[1] < before and not load.done:
                 self.state.finish_load(load.bank, load.table.slot, load.table, load.code)
                 load.done = True
 
@@ -312,7 +313,7 @@ class SwapSystem(cm.System):
                 ahead.lookahead = True
                 ahead.state = copy.deepcopy(self.state)
                 ahead.refs = [list(r) for r in self.refs] + [[bank, a, None]]
-                ahead.loads = list(self.loads)
+                ahead.loads = [copy.copy(load) for load in self.loads]
                 ahead.swaps = list(self.swaps)
                 ahead.swap_timeline = list(self.swap_timeline)
                 ahead.events = [dict(e) for e in self.events]
