@@ -328,6 +328,10 @@ def fmt_packet(p):
 
 
 def write_case(folder, defn, build):
+    if defn.get("host") == "swap":
+        # the swap cases load both banks and script the swaps themselves
+        from . import swap_cases
+        return swap_cases.write_case(folder, defn, build)
     if "steps" in defn:
         # cases built from steps cut their traffic by resets
         from .reset_cases import write_steps_case
