@@ -13,6 +13,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build"
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 UNITS = ["rotator", "cn_array"]
 BUILD_PARAMS = {
     "default": ["-GRELAY=1", "-GPOSTERIOR_EXPORT=1"],
@@ -26,6 +27,7 @@ VERILATOR = [
 BUILD_TIMEOUT = 2400
 GENERATE_TIMEOUT = 900
 CASE_TIMEOUT = 600
+COVERAGE = False
 
 
 class Result:
@@ -60,6 +62,32 @@ def run(command, log, timeout, cwd=ROOT):
     return code, output
 
 
+def coverage_file(name):
+    return BUILD / "dat" / f"{name}.dat"
+
+
+def coverage_plusarg(name):
+    """Coverage data file of one run, or nothing when the run is not instrumented."""
+    if not COVERAGE:
+        return []
+    path = coverage_file(name)
+    path.parent.mkdir(parents=True, exist_ok=True)
+    return [f"+verilator+coverage+file+{path}"]
+
+
+def write_manifest(results, known, complete):
+    """Lists every run with its verdict and data file for dv/coverage/report.py."""
+    lines = [f"complete {int(complete)}"]
+    for result in results:
+        if result.name.startswith("pytest"):
+            continue
+        verdict = "PASS" if result.passed else "FAIL"
+        if not result.passed and known_reason(known, result.name) is not None:
+            verdict = "KNOWN"
+        lines.append(f"run {result.name} {verdict} {coverage_file(result.name).relative_to(ROOT)}")
+    (BUILD / "manifest.txt").write_text("\n".join(lines) + "\n")
+
+
 def last_error(output):
     lines = [line for line in output.splitlines() if re.search(r"error|fail|fatal|timed out|cannot",
                                                               line, re.IGNORECASE)]
@@ -91,8 +119,8 @@ def unit_test(unit, jobs):
     if code != 0:
         return Result(name, False, f"build failed: {last_error(output)}")
     log = BUILD / "tb" / "logs" / f"unit_{unit}.log"
-    code, output = run([str(obj / f"Vtb_{unit}"), "+verilator+rand+reset+2", "+verilator+seed+1"],
-                       log, CASE_TIMEOUT)
+    code, output = run([str(obj / f"Vtb_{unit}"), "+verilator+rand+reset+2", "+verilator+seed+1"]
+                       + coverage_plusarg(f"unit/{unit}"), log, CASE_TIMEOUT)
     passed = code == 0 and "PASS" in output and "FAIL" not in output
     if passed:
         pass_lines = [line for line in output.splitlines() if "PASS" in line]
@@ -145,7 +173,8 @@ def run_case(binary, build, case):
     name = f"{build}/{case.name}"
     log = BUILD / "tb" / "logs" / build / f"{case.name}.log"
     code, output = run([str(binary), f"+case={case}", "+verilator+rand+reset+2",
-                        f"+verilator+seed+{settings_seed(case)}"], log, CASE_TIMEOUT)
+                        f"+verilator+seed+{settings_seed(case)}"] + coverage_plusarg(name), log,
+                       CASE_TIMEOUT)
     results = [line for line in output.splitlines() if line.startswith(f"{case.name}: ")]
     latency = [line.split(": ", 1)[1] for line in results if "latency" in line]
     if code == 0 and results and results[-1].startswith(f"{case.name}: PASS"):
@@ -185,7 +214,17 @@ def main():
                         help="comma-separated case names or patterns; only these cases run")
     parser.add_argument("--no-units", action="store_true",
                         help="skip the model tests and the unit testbenches")
+    parser.add_argument("--coverage", action="store_true",
+                        help="instrumented build in build/cov with line, branch and cover data")
     args = parser.parse_args()
+    global BUILD, COVERAGE
+    COVERAGE = args.coverage
+    if COVERAGE:
+        BUILD = ROOT / "build" / "cov"
+        VERILATOR.extend(COVERAGE_FLAGS)
+        # stale data of an earlier run must not count
+        for path in [BUILD / "manifest.txt"] + sorted((BUILD / "dat").rglob("*.dat")):
+            path.unlink(missing_ok=True)
     patterns = [p for p in args.cases.split(",") if p]
     builds = args.builds.split()
     for build in builds:
@@ -222,6 +261,9 @@ def main():
             print(results[-1].line(), flush=True)
 
     known = read_known()
+    if COVERAGE:
+        write_manifest(results, known, not patterns and not args.no_units
+                       and sorted(builds) == sorted(BUILD_PARAMS))
     passed = sum(result.passed for result in results)
     failed = len(results) - passed
     unexpected = 0
