@@ -21,7 +21,7 @@ BANK = 1  # loads go to bank 1, which the swap then makes active
 
 REG = {
     "ID": 0x00, "CAPABILITY": 0x04, "CONTROL": 0x08, "STATUS": 0x0C, "ERROR": 0x10,
-    "LOAD_RESULT": 0x18, "SLOT_CODES": 0x1C, "BUDGET": 0x20, "QUEUE_SHARE": 0x24,
+    "IRQ_ENABLE": 0x14, "LOAD_RESULT": 0x18, "SLOT_CODES": 0x1C, "BUDGET": 0x20, "QUEUE_SHARE": 0x24,
     "ITER_FIRST": 0x28, "ITER_NEXT": 0x2C, "LEGS": 0x30, "SOLUTIONS": 0x34, "ALPHA": 0x38,
     "TAG_STATUS": 0x3C, "CNT_SYNDROMES": 0x40, "CNT_CORRECTIONS": 0x44, "CNT_CONVERGED": 0x48,
     "CNT_REJECTED": 0x4C, "CNT_SEQ_GAP": 0x50, "CNT_LATE": 0x54, "CNT_EXPORT_SKIP": 0x58,
@@ -250,6 +250,54 @@ def table_check_script(host, folder, table):
     host.read("ERROR", 0, 1 << 1)
 
 
+def register_script(host, relay, export):
+    """Every register read at reset, written and read back, and unlisted offsets."""
+    reset = cm.Settings()
+    for name, offset in REG.items():
+        if name in ("ID", "CAPABILITY"):
+            continue
+        host.read(name, {"SLOT_CODES": 0xFFFF, **{reg: getattr(reset, key)
+                                                for key, reg in SETTING_REGS}}.get(name, 0))
+    # read-only registers and CONTROL keep their values, counters are cleared anyway
+    for name in REG:
+        if name in ("ERROR", "IRQ_ENABLE") or any(name == reg for _, reg in SETTING_REGS):
+            continue
+        host.write(name, 0xFFFFFFFE if name == "CONTROL" else 0xFFFFFFFF)
+        expected = {"ID": ID_VALUE, "CAPABILITY": capability(relay, export),
+                    "SLOT_CODES": 0xFFFF}.get(name, 0)
+        host.read(name, expected)
+    host.write("IRQ_ENABLE", 0xFFFFFFFF)
+    host.read("IRQ_ENABLE", 0x3F)
+    host.write("IRQ_ENABLE", 0)
+    host.read("IRQ_ENABLE", 0)
+    host.write("ERROR", 0xFFFFFFFF)
+    host.read("ERROR", 0)
+    # a swap with no valid slot in the inactive bank is refused
+    host.write("CONTROL", 1)
+    host.read("ERROR", 1 << 0)
+    host.read("CNT_SWAP_REFUSED", 1)
+    host.read("STATUS", 0)
+    host.write("ERROR", 1 << 0)
+    host.read("ERROR", 0)
+    host.write("CONTROL", 1 << 1)
+    host.read("CNT_SWAP_REFUSED", 0)
+    # settings are clamped on write
+    for values in ({"budget": 0x12345, "queue_share": 5, "iter_first": 0, "iter_next": 0x1FF,
+                    "legs": 0, "solutions": 0, "alpha": 31},
+                   {"budget": 0, "queue_share": 0xFFFF, "iter_first": 255, "iter_next": 1,
+                    "legs": 15, "solutions": 12, "alpha": 16}):
+        written = cm.Settings(**{**vars(reset), **values})
+        stored = written.stored(relay)
+        for key, reg in SETTING_REGS:
+            host.write(reg, getattr(written, key))
+            host.read(reg, getattr(stored, key))
+    for offset in (0x68, 0x80, 0xFC, 0x02, 0x05, 0x23):
+        host.cmd(f"write_err {offset:02x} ffffffff")
+        host.cmd(f"read_err {offset:02x}")
+    host.read("ERROR", 0)
+    host.read("BUDGET", 0)
+
+
 def final_reads(host, outcomes, final, exact, export):
     decoded = [o for o in outcomes if o.decode is not None]
     host.read("CNT_SYNDROMES", len(outcomes))
@@ -357,6 +405,8 @@ def write_case(folder, defn, build):
     script = defn.get("host", "standard")
     if script == "table_checks":
         table_check_script(host, folder, slot_tables[0])
+    elif script == "registers":
+        register_script(host, relay, export)
 
     reset = defn.get("reset")
     settings = cm.Settings()

@@ -34,6 +34,7 @@ module tb_host
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam int unsigned STATUS_LOADING = 1;
 
   initial begin
@@ -53,7 +54,8 @@ module tb_host
     s_cfg_tlast    = 1'b0;
   end
 
-  task automatic axil_write(input logic [AXIL_ADDR_W-1:0] addr, input logic [AXIL_DATA_W-1:0] data);
+  task automatic axil_write(input logic [AXIL_ADDR_W-1:0] addr, input logic [AXIL_DATA_W-1:0] data,
+                            input logic [1:0] expected = RESP_OKAY);
     bit address_done;
     bit data_done;
     s_axil_awvalid = 1'b1;
@@ -74,8 +76,8 @@ module tb_host
 
     s_axil_bready = 1'b1;
     do @(posedge clk); while (!s_axil_bvalid);
-    tb_pkg::check(s_axil_bresp == RESP_OKAY, $sformatf(
-                  "write %02h: response %0d", addr, s_axil_bresp));
+    tb_pkg::check(s_axil_bresp == expected, $sformatf(
+                  "write %02h: response %0d, expected %0d", addr, s_axil_bresp, expected));
     @(negedge clk);
     s_axil_bready = 1'b0;
   endtask
@@ -153,6 +155,20 @@ module tb_host
                       mask
                       ));
       end
+      "write_err": begin
+        axil_write(AXIL_ADDR_W'(tb_pkg::hex_value(tokens[1])), AXIL_DATA_W'(tb_pkg::hex_value(
+                   tokens[2])), RESP_SLVERR);
+      end
+      "read_err": begin
+        axil_read(AXIL_ADDR_W'(tb_pkg::hex_value(tokens[1])), data, resp);
+        tb_pkg::check(resp == RESP_SLVERR && data == '0, $sformatf(
+                      "host.txt command %0d: read %s gave response %0d data %08h, expected SLVERR and 0",
+                      line,
+                      tokens[1],
+                      resp,
+                      data
+                      ));
+      end
       "load": load_image(tokens[1]);
       "wait_load": wait_load();
       "idle": repeat (tb_pkg::dec_value(tokens[1])) @(negedge clk);
@@ -171,9 +187,9 @@ module tb_host
 
   function automatic int arguments_of(input string command);
     case (command)
-      "write": return 2;
+      "write", "write_err": return 2;
       "read": return 3;
-      "load", "idle", "reset": return 1;
+      "load", "idle", "reset", "read_err": return 1;
       default: return 0;
     endcase
   endfunction
