@@ -1,0 +1,399 @@
+#!/usr/bin/env python3
+"""Coverage report of make coverage: merges the data files of one instrumented run of
+dv/run_tests.py with verilator_coverage and checks the line, branch and cover-point targets."""
+
+import argparse
+import re
+import shutil
+import subprocess
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+COV = ROOT / "build" / "cov"
+EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
+TARGET_LINE = 90.0
+TARGET_BRANCH = 90.0
+BUILDS = ("default", "minimal")
+# Folders of rtl/ that hold no statements of their own
+NO_CODE_UNITS = {"if"}
+ARM_KINDS = {"if", "else", "elsif", "case"}
+POINT_RE = re.compile(r"^C '(.*)' (\d+)$")
+
+
+class Failure(Exception):
+    pass
+
+
+class Point:
+    def __init__(self, fields, count):
+        self.file = fields["f"]
+        self.line = int(fields["l"])
+        self.column = int(fields.get("n", "0"))
+        self.type = fields["t"]
+        self.kind = fields.get("o", fields.get("bin", ""))
+        self.hier = fields.get("h", "")
+        self.lines = parse_lines(fields.get("S", ""), self.line)
+        self.count = count
+
+    @property
+    def name(self):
+        if self.type == "covergroup":
+            return self.hier.split(".", 1)[-1]
+        return self.kind
+
+    def is_arm(self):
+        return self.type == "branch" or (self.type == "line" and self.kind in ARM_KINDS)
+
+
+def parse_lines(spec, default):
+    lines = set()
+    for part in filter(None, spec.split(",")):
+        low, _, high = part.partition("-")
+        if not low.isdigit() or (high and not high.isdigit()):
+            raise Failure(f"cannot parse line list {spec!r}")
+        lines.update(range(int(low), int(high or low) + 1))
+    return lines or {default}
+
+
+def read_manifest():
+    path = COV / "manifest.txt"
+    if not path.exists():
+        raise Failure(f"missing {path.relative_to(ROOT)}: run python3 dv/run_tests.py --coverage")
+    complete = None
+    runs = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        fields = line.split()
+        if len(fields) == 2 and fields[0] == "complete":
+            complete = fields[1] == "1"
+        elif len(fields) == 4 and fields[0] == "run" and fields[2] in ("PASS", "FAIL", "KNOWN"):
+            runs.append((fields[1], fields[2], ROOT / fields[3]))
+        else:
+            raise Failure(f"manifest line {number} cannot be parsed: {line!r}")
+    if complete is None or not runs:
+        raise Failure("manifest has no run list")
+    return complete, runs
+
+
+def check_runs(runs):
+    """Data files of every run, and the problems that make the data incomplete."""
+    files = []
+    problems = []
+    notes = []
+    for name, verdict, dat in runs:
+        if dat.exists() and dat.stat().st_size > 0:
+            files.append(dat)
+        elif verdict == "KNOWN":
+            notes.append(f"{name}: no data, listed in dv/known_failures.txt")
+        else:
+            problems.append(f"{name}: data file {dat.relative_to(ROOT)} missing ({verdict})")
+    for build in BUILDS:
+        if not any(name.startswith(f"{build}/") for name, _, _ in runs):
+            problems.append(f"no top-level case ran on the {build} build")
+    if not any(name.startswith("unit/") for name, _, _ in runs):
+        problems.append("no unit testbench ran")
+    return files, problems, notes
+
+
+def merge(files):
+    tool = shutil.which("verilator_coverage")
+    if tool is None:
+        raise Failure("verilator_coverage not found on PATH")
+    merged = COV / "merged.dat"
+    merged.unlink(missing_ok=True)
+    result = subprocess.run([tool, "--write", str(merged)] + [str(f) for f in files],
+                            capture_output=True, text=True)
+    if result.returncode != 0 or not merged.exists():
+        raise Failure(f"verilator_coverage --write failed: {result.stderr.strip()[-400:]}")
+    annotated = COV / "annotated"
+    shutil.rmtree(annotated, ignore_errors=True)
+    result = subprocess.run([tool, "--annotate", str(annotated), str(merged)],
+                            capture_output=True, text=True)
+    if result.returncode != 0:
+        raise Failure(f"verilator_coverage --annotate failed: {result.stderr.strip()[-400:]}")
+    return merged
+
+
+def read_points(merged):
+    points = {}
+    with open(merged, encoding="latin-1") as data:
+        for number, raw in enumerate(data, 1):
+            line = raw.rstrip("\n")
+            if not line or line.startswith("#"):
+                continue
+            match = POINT_RE.match(line)
+            if not match:
+                raise Failure(f"{merged.name} line {number} cannot be parsed")
+            fields = {}
+            for item in match.group(1).split("\x01")[1:]:
+                key, sep, value = item.partition("\x02")
+                if not sep:
+                    raise Failure(f"{merged.name} line {number}: field without value")
+                fields[key] = value
+            if not {"f", "l", "t"} <= fields.keys():
+                raise Failure(f"{merged.name} line {number}: missing file, line or type")
+            point = Point(fields, int(match.group(2)))
+            path = Path(point.file)
+            if path.is_absolute():
+                try:
+                    point.file = str(path.resolve().relative_to(ROOT))
+                except ValueError:
+                    pass
+            # Parameterized copies of a module carry separate hierarchy names
+            if point.type in ("user", "covergroup"):
+                key = (point.type, point.file, point.name)
+            else:
+                key = (point.type, point.file, point.line, point.column, point.kind)
+            if key in points:
+                points[key].count += point.count
+            else:
+                points[key] = point
+    return list(points.values())
+
+
+def read_exclusions():
+    if not EXCLUSIONS.exists():
+        raise Failure(f"missing {EXCLUSIONS.relative_to(ROOT)}")
+    rules = []
+    for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        fields = line.split(None, 3)
+        if (len(fields) < 4 or not fields[1].isdigit() or fields[2] not in ("line", "branch", "all")
+                or len(fields[3]) < 10):
+            raise Failure(f"exclusions.txt line {number}: expected <file> <line> "
+                          "line|branch|all <reason>")
+        rules.append({"file": fields[0], "line": int(fields[1]), "what": fields[2],
+                      "reason": fields[3], "used": 0, "number": number})
+    return rules
+
+
+def excluded(rules, file, line, arm):
+    for rule in rules:
+        if rule["file"] == file and rule["line"] == line:
+            if rule["what"] == "all" or (rule["what"] == "branch") == arm:
+                return rule
+    return None
+
+
+def unit_of(file):
+    parts = Path(file).parts
+    return parts[1] if len(parts) > 2 else parts[-1]
+
+
+def shipped_files():
+    files = []
+    for line in (ROOT / "rtl" / "cbp.f").read_text().splitlines():
+        line = line.strip()
+        if line and not line.startswith("#") and not line.startswith("rtl/chk/"):
+            files.append(line)
+    return files
+
+
+def plan_problems(covers):
+    """Every cover point is listed in the test plan, and every one it lists exists."""
+    plan = ROOT / "doc" / "testplan.rst"
+    if not plan.exists():
+        return [f"missing {plan.relative_to(ROOT)}"]
+    listed = set(re.findall(r"``([a-z_]+(?:\.[a-z_]+(?:\[\d+\])?)?)``", plan.read_text()))
+    names = {point.name for point in covers}
+    problems = [f"cover point {name} is not in doc/testplan.rst" for name in sorted(names - listed)]
+    problems += [f"doc/testplan.rst lists {name}, which is not in the data"
+                 for name in sorted(listed - names)
+                 if name.startswith("cover_") or "." in name and name.split(".")[0] in
+                 {point.name.split(".")[0] for point in covers if point.type == "covergroup"}]
+    return problems
+
+
+def write_hits_by_run(files, covers):
+    """Runs that hit each cover point, for the test plan."""
+    wanted = {(point.file, point.name) for point in covers}
+    hits = defaultdict(list)
+    for dat in files:
+        with open(dat, encoding="latin-1") as data:
+            for raw in data:
+                if "\x02user\x01" not in raw and "\x02covergroup\x01" not in raw:
+                    continue
+                match = POINT_RE.match(raw.rstrip("\n"))
+                if not match or int(match.group(2)) == 0:
+                    continue
+                fields = dict(item.partition("\x02")[::2]
+                              for item in match.group(1).split("\x01")[1:])
+                point = Point(fields, int(match.group(2)))
+                if (point.file, point.name) in wanted:
+                    hits[point.name].append(dat.relative_to(COV / "dat").with_suffix("").as_posix())
+    with open(COV / "cover_runs.txt", "w") as out:
+        for point in covers:
+            out.write(f"{point.name}: {' '.join(sorted(set(hits[point.name]))) or '-'}\n")
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--partial", action="store_true",
+                        help="report on a run of selected cases (the verdict is still a failure)")
+    args = parser.parse_args()
+    out = []
+    failures = []
+
+    def say(text=""):
+        print(text)
+        out.append(text)
+
+    try:
+        complete, runs = read_manifest()
+        files, problems, notes = check_runs(runs)
+        if not complete:
+            problems.append("the run was limited to selected cases or builds")
+        failures += problems if not args.partial else []
+        if not files:
+            raise Failure("no coverage data file")
+        merged = merge(files)
+        points = read_points(merged)
+        rules = read_exclusions()
+    except Failure as error:
+        print(f"coverage: FAIL {error}")
+        return 1
+
+    say(f"Coverage of {len(files)} runs: "
+        f"{sum(1 for n, _, _ in runs if n.startswith('default/'))} default cases, "
+        f"{sum(1 for n, _, _ in runs if n.startswith('minimal/'))} minimal cases, "
+        f"{sum(1 for n, _, _ in runs if n.startswith('unit/'))} unit testbenches")
+    for note in notes:
+        say(f"  {note}")
+    for problem in problems:
+        say(f"  {problem}")
+
+    # Lines and branch arms of the shipped RTL
+    shipped = shipped_files()
+    line_hits = defaultdict(dict)  # file -> line -> hit
+    arms = defaultdict(list)  # file -> [(point, rule)]
+    misuse = []
+    for point in points:
+        if point.type not in ("line", "branch") or point.file not in shipped:
+            continue
+        for line in point.lines:
+            rule = excluded(rules, point.file, line, False)
+            if rule is not None and rule["what"] != "branch":
+                rule["used"] += 1
+                if point.count:
+                    misuse.append(f"{point.file}:{line} is excluded but was hit")
+                continue
+            line_hits[point.file][line] = line_hits[point.file].get(line, False) or point.count > 0
+        if point.is_arm():
+            rule = excluded(rules, point.file, point.line, True)
+            if rule is not None:
+                rule["used"] += 1
+                if point.count:
+                    misuse.append(f"{point.file}:{point.line} {point.kind} is excluded but was hit")
+                continue
+            arms[point.file].append(point)
+
+    units = defaultdict(lambda: [0, 0, 0, 0])
+    by_file = {}
+    for file in shipped:
+        lines = line_hits.get(file, {})
+        file_arms = arms.get(file, [])
+        figures = [sum(lines.values()), len(lines), sum(1 for p in file_arms if p.count),
+                   len(file_arms)]
+        by_file[file] = figures
+        for n in range(4):
+            units[unit_of(file)][n] += figures[n]
+
+    say()
+    say("Line and branch coverage of the shipped RTL (rtl/ without rtl/chk), both builds merged")
+    say(f"{'unit':<40} {'lines':>16} {'branches':>16}")
+    below = []
+    total = [0, 0, 0, 0]
+    for unit in sorted(units):
+        hit_lines, lines, hit_arms, arm_count = units[unit]
+        if lines == 0 and unit not in NO_CODE_UNITS:
+            failures.append(f"unit {unit} has no coverage points, its section is missing")
+            continue
+        if lines == 0:
+            continue
+        for n in range(4):
+            total[n] += units[unit][n]
+        line_pct = percent(hit_lines, lines)
+        arm_pct = percent(hit_arms, arm_count)
+        say(f"{unit:<40} {hit_lines:>5}/{lines:<5} {line_pct:5.1f}% "
+            f"{hit_arms:>5}/{arm_count:<5} {arm_pct:5.1f}%")
+        if line_pct < TARGET_LINE:
+            below.append(f"unit {unit}: lines {line_pct:.1f}%")
+        if arm_pct < TARGET_BRANCH:
+            below.append(f"unit {unit}: branches {arm_pct:.1f}%")
+        for file in shipped:
+            if unit_of(file) != unit or by_file[file][1] == 0:
+                continue
+            f_lines, f_total, f_arms, f_arm_total = by_file[file]
+            say(f"  {Path(file).name:<38} {f_lines:>5}/{f_total:<5} "
+                f"{percent(f_lines, f_total):5.1f}% {f_arms:>5}/{f_arm_total:<5} "
+                f"{percent(f_arms, f_arm_total):5.1f}%")
+    line_pct = percent(total[0], total[1])
+    arm_pct = percent(total[2], total[3])
+    say(f"{'total':<40} {total[0]:>5}/{total[1]:<5} {line_pct:5.1f}% "
+        f"{total[2]:>5}/{total[3]:<5} {arm_pct:5.1f}%")
+    if total[1] == 0 or total[3] == 0:
+        failures.append("no line or branch point of the shipped RTL in the data")
+    if line_pct < TARGET_LINE:
+        below.append(f"total: lines {line_pct:.1f}%")
+    if arm_pct < TARGET_BRANCH:
+        below.append(f"total: branches {arm_pct:.1f}%")
+    for file in shipped:
+        if file not in line_hits and unit_of(file) not in NO_CODE_UNITS:
+            say(f"  note: {file} has no line points in any build")
+
+    # Exclusions
+    say()
+    say(f"Exclusions ({EXCLUSIONS.relative_to(ROOT)}): {len(rules)}")
+    for rule in rules:
+        say(f"  {rule['file']}:{rule['line']} {rule['what']}: {rule['reason']}")
+        if rule["used"] == 0:
+            failures.append(f"exclusion on line {rule['number']} matches no coverage point")
+    failures += misuse
+
+    # Cover points
+    covers = sorted((p for p in points if p.type in ("user", "covergroup")
+                     and not p.file.startswith("/")), key=lambda p: (p.file, p.line, p.hier))
+    say()
+    say("Cover points")
+    if not covers:
+        failures.append("no cover point in the data, the cover section is missing")
+    unhit = [p for p in covers if p.count == 0]
+    for point in covers:
+        say(f"  {'HIT  ' if point.count else 'UNHIT'} {point.count:>9} {point.name}")
+    say(f"{len(covers) - len(unhit)} of {len(covers)} cover points hit")
+    failures += plan_problems(covers)
+    write_hits_by_run(files, covers)
+
+    # Uncovered RTL, for closing the gaps
+    with open(COV / "uncovered.txt", "w") as gaps:
+        for file in shipped:
+            for line in sorted(l for l, hit in line_hits.get(file, {}).items() if not hit):
+                gaps.write(f"{file}:{line} line\n")
+            for point in sorted(arms.get(file, []), key=lambda p: (p.line, p.column)):
+                if not point.count:
+                    gaps.write(f"{file}:{point.line}:{point.column} {point.kind}\n")
+
+    say()
+    for item in below:
+        say(f"below target: {item}")
+    for point in unhit:
+        say(f"unhit cover point: {point.name}")
+    for failure in failures:
+        say(f"error: {failure}")
+    verdict = not below and not unhit and not failures
+    say(f"coverage: {'PASS' if verdict else 'FAIL'} lines {line_pct:.1f}%, branches "
+        f"{arm_pct:.1f}%, {len(covers) - len(unhit)}/{len(covers)} cover points "
+        f"(report in build/cov/report.txt, uncovered lines in build/cov/uncovered.txt, "
+        f"annotated sources in build/cov/annotated)")
+    (COV / "report.txt").write_text("\n".join(out) + "\n")
+    return 0 if verdict and not args.partial else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
