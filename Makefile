@@ -40,4 +40,4 @@ clean:
 
 include syn/synth.mk
 include dv/mutants/mutants.mk
-include dv/coverage/coverage.mk
+include dv/cov/coverage.mk

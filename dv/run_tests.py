@@ -76,7 +76,7 @@ def coverage_plusarg(name):
 
 
 def write_manifest(results, known, complete):
-    """Lists every run with its verdict and data file for dv/coverage/report.py."""
+    """Lists every run with its verdict and data file for dv/cov/report.py."""
     lines = [f"complete {int(complete)}"]
     for result in results:
         if result.name.startswith("pytest"):

@@ -9,9 +9,9 @@ COVERAGE_JOBS ?= $(JOBS)
 coverage:
 	python3 dv/run_tests.py --coverage --builds "default minimal" -j $(COVERAGE_JOBS); \
 	tests=$$?; \
-	python3 dv/coverage/report.py; \
+	python3 dv/cov/report.py; \
 	report=$$?; \
 	test $$tests -eq 0 && test $$report -eq 0
 
 coverage-report:
-	python3 dv/coverage/report.py
+	python3 dv/cov/report.py

@@ -12,7 +12,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 COV = ROOT / "build" / "cov"
-EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
+EXCLUSIONS = ROOT / "dv" / "cov" / "exclusions.txt"
 TARGET_LINE = 90.0
 TARGET_BRANCH = 90.0
 BUILDS = ("default", "minimal")
