@@ -72,19 +72,53 @@ def coverage_plusarg(name):
         return []
     path = coverage_file(name)
     path.parent.mkdir(parents=True, exist_ok=True)
+    path.unlink(missing_ok=True)
     return [f"+verilator+coverage+file+{path}"]
 
 
-def write_manifest(results, known, complete):
-    """Lists every run with its verdict and data file for dv/cov/report.py."""
-    lines = [f"complete {int(complete)}"]
+def read_manifest():
+    """Runs of the last coverage run: (complete, {build: binary stamp}, {name: line})."""
+    path = BUILD / "manifest.txt"
+    complete, stamps, runs = False, {}, {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            fields = line.split()
+            if fields[:1] == ["complete"]:
+                complete = fields[1] == "1"
+            elif fields[:1] == ["binary"]:
+                stamps[fields[1]] = fields[2]
+            elif fields[:1] == ["run"]:
+                runs[fields[1]] = line
+    return complete, stamps, runs
+
+
+def write_manifest(results, known, complete, stamps):
+    """Lists every run with its verdict and data file for dv/cov/report.py. A run of selected
+    cases updates the list of the last run, whose data stays valid only while the testbench
+    binary of its build is unchanged."""
+    old_complete, old_stamps, runs = read_manifest()
+    if not complete:
+        complete = old_complete
+        for build, stamp in stamps.items():
+            if old_stamps.get(build) != stamp:
+                stale = [name for name in runs if name.startswith(f"{build}/")]
+                complete = complete and not stale
+                for name in stale:
+                    del runs[name]
+        stamps = {**old_stamps, **stamps}
+    else:
+        runs = {}
     for result in results:
         if result.name.startswith("pytest"):
             continue
         verdict = "PASS" if result.passed else "FAIL"
         if not result.passed and known_reason(known, result.name) is not None:
             verdict = "KNOWN"
-        lines.append(f"run {result.name} {verdict} {coverage_file(result.name).relative_to(ROOT)}")
+        path = coverage_file(result.name).relative_to(ROOT)
+        runs[result.name] = f"run {result.name} {verdict} {path}"
+    lines = [f"complete {int(complete)}"]
+    lines += [f"binary {build} {stamp}" for build, stamp in sorted(stamps.items())]
+    lines += [runs[name] for name in sorted(runs)]
     (BUILD / "manifest.txt").write_text("\n".join(lines) + "\n")
 
 
@@ -222,16 +256,19 @@ def main():
     if COVERAGE:
         BUILD = ROOT / "build" / "cov"
         VERILATOR.extend(COVERAGE_FLAGS)
+    patterns = [p for p in args.cases.split(",") if p]
+    full = not patterns and not args.no_units and sorted(args.builds.split()) == sorted(BUILD_PARAMS)
+    if COVERAGE and full:
         # stale data of an earlier run must not count
         for path in [BUILD / "manifest.txt"] + sorted((BUILD / "dat").rglob("*.dat")):
             path.unlink(missing_ok=True)
-    patterns = [p for p in args.cases.split(",") if p]
     builds = args.builds.split()
     for build in builds:
         if build not in BUILD_PARAMS:
             parser.error(f"unknown build {build}")
 
     results = []
+    stamps = {}
     # The top-level builds dominate, the unit testbenches are small
     unit_jobs = 2
     build_jobs = max(1, args.jobs // len(builds))
@@ -250,6 +287,8 @@ def main():
         runs = []
         for build in builds:
             binary, build_error = binaries[build].result()
+            if binary is not None and binary.exists():
+                stamps[build] = str(binary.stat().st_mtime_ns)
             cases, case_error = generated[build].result()
             if binary is None or cases is None:
                 results.append(Result(f"{build}", False, build_error or case_error))
@@ -262,8 +301,7 @@ def main():
 
     known = read_known()
     if COVERAGE:
-        write_manifest(results, known, not patterns and not args.no_units
-                       and sorted(builds) == sorted(BUILD_PARAMS))
+        write_manifest(results, known, full, stamps)
     passed = sum(result.passed for result in results)
     failed = len(results) - passed
     unexpected = 0

@@ -67,6 +67,8 @@ def read_manifest():
         fields = line.split()
         if len(fields) == 2 and fields[0] == "complete":
             complete = fields[1] == "1"
+        elif len(fields) == 3 and fields[0] == "binary":
+            pass
         elif len(fields) == 4 and fields[0] == "run" and fields[2] in ("PASS", "FAIL", "KNOWN"):
             runs.append((fields[1], fields[2], ROOT / fields[3]))
         else:

@@ -163,6 +163,10 @@ def wanted(want, res, probe):
         return res.found >= 2
     if want == "cap":
         return res.cap_converged
+    if want == "weight_choice":
+        return res.weight_choice
+    if want == "all_legs":
+        return not res.converged and res.legs == probe.legs
     if want == "iter1":
         return res.converged and res.iterations == 1 and res.candidates == 2
     if want == "unconverged":
@@ -274,6 +278,7 @@ def register_script(host, relay, export):
     host.read("ERROR", 0)
     # a swap with no valid slot in the inactive bank is refused
     host.write("CONTROL", 1)
+    host.cmd("idle 4")
     host.read("ERROR", 1 << 0)
     host.read("CNT_SWAP_REFUSED", 1)
     host.read("STATUS", 0)
@@ -296,6 +301,16 @@ def register_script(host, relay, export):
         host.cmd(f"read_err {offset:02x}")
     host.read("ERROR", 0)
     host.read("BUDGET", 0)
+
+
+def swap_refused_script(host):
+    """A refused swap is flagged and counted by the first read after its write response."""
+    host.write("CONTROL", 1)
+    host.read("ERROR", 1 << 0, 1 << 0)
+    host.write("CONTROL", 1)
+    host.read("CNT_SWAP_REFUSED", 2)
+    host.write("ERROR", 1 << 0)
+    host.write("CONTROL", 1 << 1)
 
 
 def final_reads(host, outcomes, final, exact, export):
@@ -407,6 +422,8 @@ def write_case(folder, defn, build):
         table_check_script(host, folder, slot_tables[0])
     elif script == "registers":
         register_script(host, relay, export)
+    elif script == "swap_refused":
+        swap_refused_script(host)
 
     reset = defn.get("reset")
     settings = cm.Settings()

@@ -199,6 +199,7 @@ class DecodeResult:
     restarts: int = 0
     cap_converged: bool = False
     opening_cut: bool = False
+    weight_choice: bool = False
 
 
 class Core:
@@ -342,6 +343,8 @@ class Core:
                 converged = unsat == 0
                 cand = Candidate(order, converged, self.weight(hd_cur), unsat, hd_cur, post_cur, cand_leg)
                 order += 1
+                if best is not None and converged and best.converged:
+                    res.weight_choice |= cand.weight != best.weight
                 if best is None or cand.beats(best):
                     best = cand
                 legs_with.add(cand_leg)

@@ -279,11 +279,37 @@ module tb_cover
   cover property (@(posedge clk) (b_fire && s_axil_bresp == RESP_SLVERR && write_addr_q[1:0] != '0)
                   || (r_fire && s_axil_rresp == RESP_SLVERR && read_addr_q[1:0] != '0));
 
+  // Covergroups sample registered copies, so that every value of one sample comes from the
+  // same cycle whichever side of the clock edge the covergroup is evaluated on.
+  logic load_done_q;
+  logic [3:0] load_code_q;
+  logic status_fire_q;
+  logic [3:0] status_legs_q;
+  logic reset_start_q;
+  logic [2:0] reset_state_q;
+  logic write_okay_q;
+  logic [AXIL_ADDR_W-1:0] write_offset_q;
+  logic read_okay_q;
+  logic [AXIL_ADDR_W-1:0] read_offset_q;
+
+  always @(posedge clk) begin
+    load_done_q <= load_done;
+    load_code_q <= load_code;
+    status_fire_q <= status_fire;
+    status_legs_q <= status_legs;
+    reset_start_q <= reset_start;
+    reset_state_q <= ctrl_state;
+    write_okay_q <= write_okay;
+    write_offset_q <= write_addr_q;
+    read_okay_q <= read_okay;
+    read_offset_q <= read_addr_q;
+  end
+
   // Covergroups generate members that Verilator reports as unused
   // verilator lint_off UNUSEDSIGNAL
 
   covergroup cg_table @(posedge clk);
-    load_result: coverpoint load_code iff (load_done) {
+    load_result: coverpoint load_code_q iff (load_done_q) {
       bins ok = {TBL_OK};
       bins frame = {TBL_FRAME};
       bins range = {TBL_RANGE};
@@ -298,11 +324,20 @@ module tb_cover
   endgroup
 
   covergroup cg_legs @(posedge clk);
-    legs_used: coverpoint status_legs iff (status_fire) {bins legs[] = {[1 : 8]};}
+    legs_used: coverpoint status_legs_q iff (status_fire_q) {
+      bins one = {1};
+      bins two = {2};
+      bins three = {3};
+      bins four = {4};
+      bins five = {5};
+      bins six = {6};
+      bins seven = {7};
+      bins eight = {8};
+    }
   endgroup
 
   covergroup cg_reset @(posedge clk);
-    reset_in_state: coverpoint ctrl_state iff (reset_start) {
+    reset_in_state: coverpoint reset_state_q iff (reset_start_q) {
       bins idle = {CTRL_IDLE};
       bins direct = {CTRL_DIRECT};
       bins run = {CTRL_RUN};
@@ -312,7 +347,7 @@ module tb_cover
   endgroup
 
   covergroup cg_write @(posedge clk);
-    write_register: coverpoint write_addr_q iff (write_okay) {
+    write_register: coverpoint write_offset_q iff (write_okay_q) {
       bins id = {REG_ID};
       bins capability = {REG_CAPABILITY};
       bins control = {REG_CONTROL};
@@ -343,7 +378,7 @@ module tb_cover
   endgroup
 
   covergroup cg_read @(posedge clk);
-    read_register: coverpoint read_addr_q iff (read_okay) {
+    read_register: coverpoint read_offset_q iff (read_okay_q) {
       bins id = {REG_ID};
       bins capability = {REG_CAPABILITY};
       bins control = {REG_CONTROL};
