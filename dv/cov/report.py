@@ -3,6 +3,7 @@
 dv/run_tests.py with verilator_coverage and checks the line, branch and cover-point targets."""
 
 import argparse
+import json
 import re
 import shutil
 import subprocess
@@ -90,8 +91,13 @@ def check_runs(runs):
             notes.append(f"{name}: no data, listed in dv/known_failures.txt")
         else:
             problems.append(f"{name}: data file {dat.relative_to(ROOT)} missing ({verdict})")
+    names = {name for name, _, _ in runs}
+    for path in sorted((ROOT / "dv" / "tests" / "cases").glob("*.json")):
+        for build in json.loads(path.read_text()).get("builds", ["default"]):
+            if f"{build}/{path.stem}" not in names:
+                problems.append(f"case {path.stem} did not run on the {build} build")
     for build in BUILDS:
-        if not any(name.startswith(f"{build}/") for name, _, _ in runs):
+        if not any(name.startswith(f"{build}/") for name in names):
             problems.append(f"no top-level case ran on the {build} build")
     if not any(name.startswith("unit/") for name, _, _ in runs):
         problems.append("no unit testbench ran")
