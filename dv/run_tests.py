@@ -100,6 +100,7 @@ def write_manifest(results, known, complete, stamps):
     if not complete:
         complete = old_complete
         for build, stamp in stamps.items():
+            runs.pop(build, None)
             if old_stamps.get(build) != stamp:
                 stale = [name for name in runs if name.startswith(f"{build}/")]
                 complete = complete and not stale

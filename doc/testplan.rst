@@ -1,0 +1,311 @@
+calamander-bp test plan
+=======================
+
+We verify calamander-bp at the top level against the bit-exact model, and the two hardest
+datapath units (the rotator and the check-node array) in testbenches of their own. Every
+top-level case in ``dv/tests/cases/`` runs on the default and the minimal build where its
+definition allows, and the testbench checks every correction, status beat, export beat, pass
+start and finalized hard decision against the files the model writes for it
+(``dv/tb/README.rst``). This page lists the features of the interface specification, the cover
+points that show each feature was exercised, and the tests that hit them.
+
+Cover points
+------------
+
+The cover points live in ``dv/tb/tb_cover.sv``, which ``dv/tb/tb_cover_bind.sv`` binds into
+``cbp_top`` in every top-level run. Single events are ``cover property`` statements named
+``cover_*``, and value lists are covergroup bins named ``<coverpoint>.<bin>``. Most points look
+at the ports. Where the ports cannot tell events apart (a stop reason, a selector decision, a
+refused swap) the point reads the unit that decides it.
+
+``make coverage`` runs the whole suite once with Verilator coverage on, merges the data of
+every run and fails when a cover point is never hit, when a cover point is missing from this
+page or when this page names a ``cover_*`` point that does not exist. The runs that hit each
+point are written to ``build/cov/cover_runs.txt``, and the test column below was taken from
+it. Tests marked as pending are not written yet, and their points are expected to stay unhit
+until they are.
+
+Line and branch coverage
+------------------------
+
+Line and branch coverage is measured on the shipped RTL, ``rtl/`` without the bound checkers
+in ``rtl/chk/``, and merged over every top-level case and unit testbench of both builds. A
+line counts as hit when a statement block that contains it ran. A branch is one arm of an
+``if``, an ``else`` (written or not) or a ``case`` item. The target is 90 % of lines and 90 %
+of branches for every unit folder of ``rtl/`` and for the whole design.
+
+Code that only the other build elaborates has no coverage points in a build that leaves it
+out, so the merge of both builds needs no exclusion for it. Code that cannot be reached in
+the build that runs it is listed in ``dv/cov/exclusions.txt`` with its reason. An
+exclusion whose code is hit, or that matches nothing, fails the run.
+
+Features, cover points and tests
+--------------------------------
+
+Register port
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - feature
+     - cover points
+     - tests
+   * - every register written and read, reset values, clamping of the settings, read-only
+       registers ignoring writes, ``CONTROL`` reading 0
+     - ``write_register.id``, ``write_register.capability``, ``write_register.control``,
+       ``write_register.status``, ``write_register.error``, ``write_register.irq_enable``,
+       ``write_register.load_result``, ``write_register.slot_codes``,
+       ``write_register.budget``, ``write_register.queue_share``,
+       ``write_register.iter_first``, ``write_register.iter_next``, ``write_register.legs``,
+       ``write_register.solutions``, ``write_register.alpha``,
+       ``write_register.tag_status``, ``write_register.cnt_syndromes``,
+       ``write_register.cnt_corrections``, ``write_register.cnt_converged``,
+       ``write_register.cnt_rejected``, ``write_register.cnt_seq_gap``,
+       ``write_register.cnt_late``, ``write_register.cnt_export_skip``,
+       ``write_register.cnt_swap_refused``, ``write_register.cnt_cutoff``,
+       ``write_register.cnt_iterations``, and the same 26 bins of ``read_register``
+       (``read_register.id`` to ``read_register.cnt_iterations``)
+     - ``registers``; the reads of settings and counters also in every case
+   * - unlisted and unaligned offsets get ``SLVERR`` and read data 0
+     - ``cover_write_unlisted``, ``cover_read_unlisted``, ``cover_unaligned_offset``
+     - ``registers``
+   * - ``ERROR`` write-1-to-clear, ``CLEAR_COUNTERS``, ``CNT_SWAP_REFUSED``
+     - ``cover_swap_refused_no_slot``
+     - ``registers``, ``table_checks``
+
+Syndrome stream
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - feature
+     - cover points
+     - tests
+   * - tag errors, each recorded in ``TAG_STATUS``
+     - ``cover_tag_beat_count``, ``cover_tag_tuser_change``, ``cover_tag_slot_invalid``
+     - ``tag_errors``, ``queued_allzero``, ``deadline_cutoff``
+   * - a rejected packet yields one zero correction with REJECTED
+     - ``cover_stop_rejected``
+     - ``tag_errors``, ``queued_allzero``
+   * - sequence gap flagged and counted, decoded normally
+     - ``cover_seq_gap``
+     - ``tag_errors``
+   * - all-zero syndrome, junk in idle lanes and rows ignored
+     - ``cover_stop_all_zero``
+     - ``all_zero``, ``back_to_back``, ``deadline_cutoff``
+   * - one queued syndrome, ``s_syn_tready`` low while it waits
+     - ``cover_syndrome_backpressure``
+     - ``back_to_back``, ``deadline_all_stall``, ``tracker_stall``
+
+Correction stream
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - feature
+     - cover points
+     - tests
+   * - backpressure from the tracker, corrections in order
+     - ``cover_correction_backpressure``
+     - ``random_max_backpressure``, ``tracker_stall``, ``long_stall``
+   * - LATE and ``CNT_LATE`` under a long stall, ages saturating
+     - ``cover_status_late``
+     - ``long_stall``
+   * - LEGS field from 1 to 8
+     - ``legs_used.one``, ``legs_used.two``, ``legs_used.three``, ``legs_used.four``,
+       ``legs_used.five``, ``legs_used.six``, ``legs_used.seven``, ``legs_used.eight``
+     - ``legs_count`` (every value), ``solutions_legs``
+
+Posterior export
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - feature
+     - cover points
+     - tests
+   * - backpressure on the export stream
+     - ``cover_export_backpressure``
+     - ``export_backpressure``
+   * - export skipped while the buffer is busy, EXPORT_SKIPPED and ``CNT_EXPORT_SKIP``
+     - ``cover_export_skipped``
+     - ``export_backpressure``, ``registers``
+
+Configuration image and table checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - feature
+     - cover points
+     - tests
+   * - a load that passes every check
+     - ``load_result.ok``
+     - every case
+   * - each failing check, smallest code kept, slot left invalid
+     - ``load_result.frame``, ``load_result.range``, ``load_result.colmap``,
+       ``load_result.duplicate``, ``load_result.count``, ``load_result.col_weight``,
+       ``load_result.order_rows``, ``load_result.order_bank``, ``load_result.crc``
+     - ``table_checks``
+
+Ordering and schedule
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - feature
+     - cover points
+     - tests
+   * - ordering beats with no conflict and with one stall cycle
+     - ``cover_beat_no_stall``, ``cover_beat_one_stall``
+     - every decoding case; ``deadline_all_stall`` and ``deadline_cutoff`` stall every beat
+   * - a variable-node beat waiting for its rows to be ready
+     - ``cover_row_ready_wait``
+     - ``short_orderings``, ``unit/cn_array``
+   * - every rotation amount for every Z
+     - none at the top level, the unit testbench checks all of them
+     - ``unit/rotator``, ``odd_z``
+
+Arithmetic
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - feature
+     - cover points
+     - tests
+   * - c2v messages saturated at both ends (``ALPHA`` = 16)
+     - ``cover_c2v_plus_31``, ``cover_c2v_minus_31``
+     - ``trapping_set``
+   * - posteriors saturated at both ends
+     - ``cover_posterior_plus_255``, ``cover_posterior_minus_255``
+     - ``trapping_set``
+
+Decode flow and selection
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - feature
+     - cover points
+     - tests
+   * - stop when SOLUTIONS converged candidates are found
+     - ``cover_stop_converged``
+     - every decoding case
+   * - stop at the cap of the last leg
+     - ``cover_stop_leg_cap``
+     - ``minimal_iter1``, ``solutions_legs``, ``back_to_back``
+   * - leg switch at a cap, the check of the old leg doubling as the opening pass
+     - ``cover_leg_switch_at_cap``
+     - ``solutions_legs``, ``settings_during_decode``
+   * - restart after convergence
+     - ``cover_restart_after_convergence``
+     - ``solutions_legs``, ``stop_then_queued``, ``restart_at_cutoff``
+   * - selection by the least weight, by the fewest unsatisfied checks, and a tie going to
+       the earlier candidate
+     - ``cover_select_by_weight``, ``cover_select_by_unsat``, ``cover_select_tie``
+     - ``select_weight`` (weight); most decoding cases (unsatisfied count and ties)
+   * - a converged leg that is the last leg while fewer than SOLUTIONS candidates have
+       converged
+     - none, the branch is in the line and branch figures of ``cbp_iter_ctrl``
+     - ``small_budget``, every minimal case with SOLUTIONS above 1
+
+Deadline
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - feature
+     - cover points
+     - tests
+   * - cut-off before the opening pass, returning ``hd(0)``, also with BUDGET below RESERVE
+     - ``cover_stop_cut_before_open``
+     - ``long_stall``, ``small_budget``
+   * - cut-off at an iteration decision inside a leg
+     - ``cover_stop_cut_iteration``
+     - ``deadline_cutoff``, ``deadline_all_stall``, ``queued_allzero``
+   * - restart denied by the deadline
+     - ``cover_stop_cut_restart``
+     - ``restart_at_cutoff``
+
+Bank swap
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - feature
+     - cover points
+     - tests
+   * - swap accepted
+     - ``cover_swap_accepted``
+     - every case (the swap after the load)
+   * - swap refused during a load, in the cycle of a first configuration beat, and with no
+       valid slot in the inactive bank
+     - ``cover_swap_refused_loading``, ``cover_swap_refused_first_beat``,
+       ``cover_swap_refused_no_slot``
+     - ``registers`` (no valid slot); the others pending (bank-swap cases)
+   * - swap while a syndrome is queued, and in the cycle of a last syndrome beat
+     - ``cover_swap_with_queued_syndrome``, ``cover_swap_at_last_beat``
+     - pending (bank-swap cases)
+
+Reset
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - feature
+     - cover points
+     - tests
+   * - reset in every state of the controller
+     - ``reset_in_state.idle``, ``reset_in_state.direct``, ``reset_in_state.run``,
+       ``reset_in_state.open_cut``, ``reset_in_state.done``
+     - ``reset_mid_decode`` (run); the others pending (reset-under-traffic cases)
+   * - an access in the first cycle after reset on every port that takes requests
+     - ``cover_first_cycle_aw``, ``cover_first_cycle_w``, ``cover_first_cycle_ar``,
+       ``cover_first_cycle_syn``, ``cover_first_cycle_cfg``
+     - ``reset_mid_decode``; the others pending (reset-under-traffic cases)
+
+Running
+-------
+
+``make coverage`` runs ``dv/run_tests.py --coverage`` on both builds with ``COVERAGE_JOBS``
+parallel jobs (``JOBS`` by default) and then ``dv/cov/report.py``. The instrumented run gives
+the same verdicts as ``make test``, so CI runs ``make coverage`` in place of ``make test``.
+``make coverage-report`` repeats the report on the data of the last run, and
+``python3 dv/run_tests.py --coverage --cases <name>`` repeats selected cases into that data
+as long as the testbench binaries are unchanged (a rebuilt binary drops the old data of its
+build). The report is written to ``build/cov/report.txt``, the lines and branches that were
+never hit to ``build/cov/uncovered.txt`` and sources annotated with hit counts to
+``build/cov/annotated``.
+
+A run that ends in an error writes no coverage data. The report fails when any data file is
+missing, except for a run listed in ``dv/known_failures.txt``, which it names.
+
+Gaps
+----
+
+The counters of the register file saturate at 0xFFFFFFFF (``cbp_csr``, the saturating arm of
+every counter). No simulation reaches 2^32 events, so these two lines and one branch stay
+uncovered and are left in the figures rather than excluded.
