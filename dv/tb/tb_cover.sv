@@ -292,7 +292,12 @@ module tb_cover
   logic read_okay_q;
   logic [AXIL_ADDR_W-1:0] read_offset_q;
 
+  // The copies hold random values before the first edge, so sampling starts after it
+  logic armed_q;
+  initial armed_q = 1'b0;
+
   always @(posedge clk) begin
+    armed_q <= 1'b1;
     load_done_q <= load_done;
     load_code_q <= load_code;
     status_fire_q <= status_fire;
@@ -309,7 +314,7 @@ module tb_cover
   // verilator lint_off UNUSEDSIGNAL
 
   covergroup cg_table @(posedge clk);
-    load_result: coverpoint load_code_q iff (load_done_q) {
+    load_result: coverpoint load_code_q iff (armed_q && load_done_q) {
       bins ok = {TBL_OK};
       bins frame = {TBL_FRAME};
       bins range = {TBL_RANGE};
@@ -324,7 +329,7 @@ module tb_cover
   endgroup
 
   covergroup cg_legs @(posedge clk);
-    legs_used: coverpoint status_legs_q iff (status_fire_q) {
+    legs_used: coverpoint status_legs_q iff (armed_q && status_fire_q) {
       bins one = {1};
       bins two = {2};
       bins three = {3};
@@ -337,7 +342,7 @@ module tb_cover
   endgroup
 
   covergroup cg_reset @(posedge clk);
-    reset_in_state: coverpoint reset_state_q iff (reset_start_q) {
+    reset_in_state: coverpoint reset_state_q iff (armed_q && reset_start_q) {
       bins idle = {CTRL_IDLE};
       bins direct = {CTRL_DIRECT};
       bins run = {CTRL_RUN};
@@ -347,7 +352,7 @@ module tb_cover
   endgroup
 
   covergroup cg_write @(posedge clk);
-    write_register: coverpoint write_offset_q iff (write_okay_q) {
+    write_register: coverpoint write_offset_q iff (armed_q && write_okay_q) {
       bins id = {REG_ID};
       bins capability = {REG_CAPABILITY};
       bins control = {REG_CONTROL};
@@ -378,7 +383,7 @@ module tb_cover
   endgroup
 
   covergroup cg_read @(posedge clk);
-    read_register: coverpoint read_offset_q iff (read_okay_q) {
+    read_register: coverpoint read_offset_q iff (armed_q && read_okay_q) {
       bins id = {REG_ID};
       bins capability = {REG_CAPABILITY};
       bins control = {REG_CONTROL};
