@@ -65,8 +65,18 @@ Register port
        ``write_register.cnt_rejected``, ``write_register.cnt_seq_gap``,
        ``write_register.cnt_late``, ``write_register.cnt_export_skip``,
        ``write_register.cnt_swap_refused``, ``write_register.cnt_cutoff``,
-       ``write_register.cnt_iterations``, and the same 26 bins of ``read_register``
-       (``read_register.id`` to ``read_register.cnt_iterations``)
+       ``write_register.cnt_iterations``, and the same bins for reads:
+       ``read_register.id``, ``read_register.capability``, ``read_register.control``,
+       ``read_register.status``, ``read_register.error``, ``read_register.irq_enable``,
+       ``read_register.load_result``, ``read_register.slot_codes``, ``read_register.budget``,
+       ``read_register.queue_share``, ``read_register.iter_first``,
+       ``read_register.iter_next``, ``read_register.legs``, ``read_register.solutions``,
+       ``read_register.alpha``, ``read_register.tag_status``, ``read_register.cnt_syndromes``,
+       ``read_register.cnt_corrections``, ``read_register.cnt_converged``,
+       ``read_register.cnt_rejected``, ``read_register.cnt_seq_gap``,
+       ``read_register.cnt_late``, ``read_register.cnt_export_skip``,
+       ``read_register.cnt_swap_refused``, ``read_register.cnt_cutoff``,
+       ``read_register.cnt_iterations``
      - ``registers``; the reads of settings and counters also in every case
    * - unlisted and unaligned offsets get ``SLVERR`` and read data 0
      - ``cover_write_unlisted``, ``cover_read_unlisted``, ``cover_unaligned_offset``
@@ -120,7 +130,7 @@ Correction stream
    * - LEGS field from 1 to 8
      - ``legs_used.one``, ``legs_used.two``, ``legs_used.three``, ``legs_used.four``,
        ``legs_used.five``, ``legs_used.six``, ``legs_used.seven``, ``legs_used.eight``
-     - ``legs_count`` (every value), ``solutions_legs``
+     - ``legs_count`` (every value), ``solutions_legs``, ``restart_at_cutoff``
 
 Posterior export
 ~~~~~~~~~~~~~~~~
@@ -263,7 +273,8 @@ Bank swap
        valid slot in the inactive bank
      - ``cover_swap_refused_loading``, ``cover_swap_refused_first_beat``,
        ``cover_swap_refused_no_slot``
-     - ``registers`` (no valid slot); the others pending (bank-swap cases)
+     - ``registers`` and ``swap_refused_flag`` (no valid slot); the others pending
+       (bank-swap cases)
    * - swap while a syndrome is queued, and in the cycle of a last syndrome beat
      - ``cover_swap_with_queued_syndrome``, ``cover_swap_at_last_beat``
      - pending (bank-swap cases)
@@ -285,7 +296,8 @@ Reset
    * - an access in the first cycle after reset on every port that takes requests
      - ``cover_first_cycle_aw``, ``cover_first_cycle_w``, ``cover_first_cycle_ar``,
        ``cover_first_cycle_syn``, ``cover_first_cycle_cfg``
-     - ``reset_mid_decode``; the others pending (reset-under-traffic cases)
+     - ``cover_first_cycle_ar`` in ``reset_mid_decode`` and in most cases after the power-on
+       reset; the others pending (reset-under-traffic cases)
 
 Running
 -------

@@ -17,8 +17,9 @@ EXCLUSIONS = ROOT / "dv" / "cov" / "exclusions.txt"
 TARGET_LINE = 90.0
 TARGET_BRANCH = 90.0
 BUILDS = ("default", "minimal")
-# Folders of rtl/ that hold no statements of their own
-NO_CODE_UNITS = {"if"}
+# Folders of rtl/ that hold only declarations, instances and continuous assignments, which
+# line coverage does not instrument
+NO_CODE_UNITS = {"if", "top"}
 ARM_KINDS = {"if", "else", "elsif", "case"}
 POINT_RE = re.compile(r"^C '(.*)' (\d+)$")
 
@@ -204,7 +205,7 @@ def plan_problems(covers):
     plan = ROOT / "doc" / "testplan.rst"
     if not plan.exists():
         return [f"missing {plan.relative_to(ROOT)}"]
-    listed = set(re.findall(r"``([a-z_]+(?:\.[a-z_]+(?:\[\d+\])?)?)``", plan.read_text()))
+    listed = set(re.findall(r"``([a-z0-9_]+(?:\.[a-z0-9_]+(?:\[\d+\])?)?)``", plan.read_text()))
     names = {point.name for point in covers}
     problems = [f"cover point {name} is not in doc/testplan.rst" for name in sorted(names - listed)]
     problems += [f"doc/testplan.rst lists {name}, which is not in the data"
