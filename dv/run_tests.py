@@ -257,6 +257,9 @@ def main():
     if COVERAGE:
         BUILD = ROOT / "build" / "cov"
         VERILATOR.extend(COVERAGE_FLAGS)
+        # the instrumented constructors compile far slower than the plain build
+        global BUILD_TIMEOUT
+        BUILD_TIMEOUT *= 2
     patterns = [p for p in args.cases.split(",") if p]
     full = not patterns and not args.no_units and sorted(args.builds.split()) == sorted(BUILD_PARAMS)
     if COVERAGE and full:
