@@ -41,3 +41,4 @@ clean:
 include syn/synth.mk
 include dv/mutants/mutants.mk
 include dv/formal/formal.mk
+include dv/cov/coverage.mk

@@ -13,6 +13,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build"
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 UNITS = ["rotator", "cn_array"]
 BUILD_PARAMS = {
     "default": ["-GRELAY=1", "-GPOSTERIOR_EXPORT=1"],
@@ -26,6 +27,7 @@ VERILATOR = [
 BUILD_TIMEOUT = 2400
 GENERATE_TIMEOUT = 900
 CASE_TIMEOUT = 600
+COVERAGE = False
 
 
 class Result:
@@ -60,6 +62,67 @@ def run(command, log, timeout, cwd=ROOT):
     return code, output
 
 
+def coverage_file(name):
+    return BUILD / "dat" / f"{name}.dat"
+
+
+def coverage_plusarg(name):
+    """Coverage data file of one run, or nothing when the run is not instrumented."""
+    if not COVERAGE:
+        return []
+    path = coverage_file(name)
+    path.parent.mkdir(parents=True, exist_ok=True)
+    path.unlink(missing_ok=True)
+    return [f"+verilator+coverage+file+{path}"]
+
+
+def read_manifest():
+    """Runs of the last coverage run: (complete, {build: binary stamp}, {name: line})."""
+    path = BUILD / "manifest.txt"
+    complete, stamps, runs = False, {}, {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            fields = line.split()
+            if fields[:1] == ["complete"]:
+                complete = fields[1] == "1"
+            elif fields[:1] == ["binary"]:
+                stamps[fields[1]] = fields[2]
+            elif fields[:1] == ["run"]:
+                runs[fields[1]] = line
+    return complete, stamps, runs
+
+
+def write_manifest(results, known, complete, stamps):
+    """Lists every run with its verdict and data file for dv/cov/report.py. A run of selected
+    cases updates the list of the last run, whose data stays valid only while the testbench
+    binary of its build is unchanged."""
+    old_complete, old_stamps, runs = read_manifest()
+    if not complete:
+        complete = old_complete
+        for build, stamp in stamps.items():
+            runs.pop(build, None)
+            if old_stamps.get(build) != stamp:
+                stale = [name for name in runs if name.startswith(f"{build}/")]
+                complete = complete and not stale
+                for name in stale:
+                    del runs[name]
+        stamps = {**old_stamps, **stamps}
+    else:
+        runs = {}
+    for result in results:
+        if result.name.startswith("pytest"):
+            continue
+        verdict = "PASS" if result.passed else "FAIL"
+        if not result.passed and known_reason(known, result.name) is not None:
+            verdict = "KNOWN"
+        path = coverage_file(result.name).relative_to(ROOT)
+        runs[result.name] = f"run {result.name} {verdict} {path}"
+    lines = [f"complete {int(complete)}"]
+    lines += [f"binary {build} {stamp}" for build, stamp in sorted(stamps.items())]
+    lines += [runs[name] for name in sorted(runs)]
+    (BUILD / "manifest.txt").write_text("\n".join(lines) + "\n")
+
+
 def last_error(output):
     lines = [line for line in output.splitlines() if re.search(r"error|fail|fatal|timed out|cannot",
                                                               line, re.IGNORECASE)]
@@ -91,8 +154,8 @@ def unit_test(unit, jobs):
     if code != 0:
         return Result(name, False, f"build failed: {last_error(output)}")
     log = BUILD / "tb" / "logs" / f"unit_{unit}.log"
-    code, output = run([str(obj / f"Vtb_{unit}"), "+verilator+rand+reset+2", "+verilator+seed+1"],
-                       log, CASE_TIMEOUT)
+    code, output = run([str(obj / f"Vtb_{unit}"), "+verilator+rand+reset+2", "+verilator+seed+1"]
+                       + coverage_plusarg(f"unit/{unit}"), log, CASE_TIMEOUT)
     passed = code == 0 and "PASS" in output and "FAIL" not in output
     if passed:
         pass_lines = [line for line in output.splitlines() if "PASS" in line]
@@ -145,7 +208,8 @@ def run_case(binary, build, case):
     name = f"{build}/{case.name}"
     log = BUILD / "tb" / "logs" / build / f"{case.name}.log"
     code, output = run([str(binary), f"+case={case}", "+verilator+rand+reset+2",
-                        f"+verilator+seed+{settings_seed(case)}"], log, CASE_TIMEOUT)
+                        f"+verilator+seed+{settings_seed(case)}"] + coverage_plusarg(name), log,
+                       CASE_TIMEOUT)
     results = [line for line in output.splitlines() if line.startswith(f"{case.name}: ")]
     latency = [line.split(": ", 1)[1] for line in results if "latency" in line]
     if code == 0 and results and results[-1].startswith(f"{case.name}: PASS"):
@@ -185,14 +249,30 @@ def main():
                         help="comma-separated case names or patterns; only these cases run")
     parser.add_argument("--no-units", action="store_true",
                         help="skip the model tests and the unit testbenches")
+    parser.add_argument("--coverage", action="store_true",
+                        help="instrumented build in build/cov with line, branch and cover data")
     args = parser.parse_args()
+    global BUILD, COVERAGE
+    COVERAGE = args.coverage
+    if COVERAGE:
+        BUILD = ROOT / "build" / "cov"
+        VERILATOR.extend(COVERAGE_FLAGS)
+        # the instrumented constructors compile far slower than the plain build
+        global BUILD_TIMEOUT
+        BUILD_TIMEOUT *= 2
     patterns = [p for p in args.cases.split(",") if p]
+    full = not patterns and not args.no_units and sorted(args.builds.split()) == sorted(BUILD_PARAMS)
+    if COVERAGE and full:
+        # stale data of an earlier run must not count
+        for path in [BUILD / "manifest.txt"] + sorted((BUILD / "dat").rglob("*.dat")):
+            path.unlink(missing_ok=True)
     builds = args.builds.split()
     for build in builds:
         if build not in BUILD_PARAMS:
             parser.error(f"unknown build {build}")
 
     results = []
+    stamps = {}
     # The top-level builds dominate, the unit testbenches are small
     unit_jobs = 2
     build_jobs = max(1, args.jobs // len(builds))
@@ -211,6 +291,8 @@ def main():
         runs = []
         for build in builds:
             binary, build_error = binaries[build].result()
+            if binary is not None and binary.exists():
+                stamps[build] = str(binary.stat().st_mtime_ns)
             cases, case_error = generated[build].result()
             if binary is None or cases is None:
                 results.append(Result(f"{build}", False, build_error or case_error))
@@ -222,6 +304,8 @@ def main():
             print(results[-1].line(), flush=True)
 
     known = read_known()
+    if COVERAGE:
+        write_manifest(results, known, full, stamps)
     passed = sum(result.passed for result in results)
     failed = len(results) - passed
     unexpected = 0
