@@ -1,4 +1,4 @@
-# calamander-bp: lint, test and elaboration of the default and the minimal build
+# calamander-bp: lint, test, elaboration, coverage, proofs and mutants of both builds
 
 BUILDS ?= default minimal
 JOBS ?= $(shell nproc)
@@ -22,8 +22,9 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 	  -f dv/tb/files.f --top-module tb_top
 	slang -Werror $(SLANG_PARAMS_$*) $(RTL_FILES) --top cbp_top
 
+# COVERAGE=1 runs the suite from the instrumented build, so make coverage can report on it
 test:
-	python3 dv/run_tests.py --builds "$(BUILDS)" -j $(JOBS)
+	python3 dv/run_tests.py --builds "$(BUILDS)" -j $(JOBS) $(if $(filter 1,$(COVERAGE)),--coverage)
 
 elab: $(addprefix elab-,$(BUILDS))
 

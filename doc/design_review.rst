@@ -3,8 +3,7 @@ Design review
 
 The plan was reviewed before any RTL was written, by reviewers who had only the requirements and
 the plan. Each finding below was worked through as a concrete case and fixed in the plan or in
-the specification. The last column names the test or run that covers it. Where that test does
-not exist yet, the entry says so. The test names are the case definitions in
+the specification. The last column names the test or run that covers it. The test names are the case definitions in
 ``dv/tests/cases/`` and the unit testbenches in ``dv/unit/``.
 
 Findings
@@ -39,8 +38,8 @@ Findings
      - serious
      - An iteration is a variable-node pass followed by the check-node pass that checks it.
        RESERVE covers the drain, the winner copy, the handoff and two corrections.
-     - ``minimal_iter1``, ``deadline_all_stall`` (bound checked on every correction); the
-       formal proof of the cut-off is not yet written
+     - ``minimal_iter1``, ``deadline_all_stall`` (bound checked on every correction), and the
+       ``cutoff`` and ``steps`` proofs of ``make formal`` (``doc/formal.rst``)
    * - DR-4
      - After a converged leg the restart's check-node pass re-checks the same hard decisions
        and counts them as a second solution.

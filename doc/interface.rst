@@ -758,7 +758,10 @@ stops the decode all the same. A step that was allowed is never cut short.
 RESERVE covers what follows the last issue ``e``: the check and the winner copy (``D_FIN = 16``),
 the decode's own 25 beats, and the 25 beats of one correction queued behind it, which may have
 arrived as early as one cycle after this syndrome. With ``m_cor_tready`` held high the last
-correction beat therefore leaves at most BUDGET cycles after the last syndrome beat. With the
+correction beat therefore leaves at most BUDGET cycles after the last syndrome beat, for every
+BUDGET of at least RESERVE. A smaller BUDGET gives ``C = 0``, and the correction then leaves as
+early as the pipeline allows, which can be later than BUDGET (an all-zero syndrome needs 28
+cycles). With the
 default settings a decoder that is idle when the syndrome arrives runs at least 18 iterations
 of 56 cycles before the cut-off.
 
@@ -776,7 +779,13 @@ A load is in progress from the cycle its first beat is accepted until its code i
 decode in flight (HOLD_OFF), for up to 8 cycles after a ``tlast`` while the checks finish, and
 in reset. It is high otherwise. A reference ends when the decode hands its result to the egress.
 Results never read a table after their handoff, so a slot can be reloaded while its last
-correction and export are still leaving.
+correction and export are still leaving. ``s_cfg_tready`` rises in the cycle after the handoff
+that ends the last reference. A configuration image whose first beat waits at the held-off port
+loads into the bank that is inactive in the cycle that beat is accepted. A queued all-zero or
+rejected syndrome refers to its bank like any other until its correction is handed over.
+
+The checks of an image end within 8 cycles of its ``tlast``, and a swap written before they end
+is refused, so a host that needs its swap accepted waits until ``STATUS.LOADING`` reads 0.
 
 
 Reset
@@ -788,6 +797,12 @@ clears every register to its reset value, marks all four slots invalid (code EMP
 sent, and clears the previous sequence number. RAM contents are not relied on. In the first
 cycle after ``rst_n`` rises, ``s_axil_awready``, ``s_axil_wready``, ``s_axil_arready``,
 ``s_syn_tready`` and ``s_cfg_tready`` are high.
+
+One cycle of ``rst_n`` low is a full reset. ``irq`` is low from the second cycle of reset on. An
+AXI4-Lite transfer that reset cuts (a waiting ``B`` or ``R`` response, or a write of which only
+the address or only the data was taken) is dropped with no effect, and no response for it
+appears after reset. A syndrome or configuration packet cut by reset is forgotten, so the next
+beat after reset starts a new packet.
 
 
 Requests that meet

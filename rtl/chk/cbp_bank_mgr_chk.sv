@@ -105,11 +105,13 @@ module cbp_bank_mgr_chk
   a_swap_only_on_request :
   assert property (disable iff (!rst_n) !swap_req |=> $stable(active_bank));
   a_swap_answered :
-  assert property (disable iff (!rst_n) swap_req |=> swap_refused != ($past(
+  assert property (disable iff (!rst_n) swap_req |=> $past(
+      swap_refused
+  ) != ($past(
       active_bank
   ) != active_bank));
   a_refused_only_on_request :
-  assert property (disable iff (!rst_n) swap_refused |-> $past(swap_req));
+  assert property (disable iff (!rst_n) swap_refused |-> swap_req);
 
   // A referenced bank is never written
   a_bank0_protected :

@@ -99,13 +99,15 @@ module cbp_bank_mgr
 
   assign swap_allowed = !loading && !first_accept && (|slot_valid[!active_bank]);
 
+  // The refusal goes back to the register file in the cycle of the request, so it is counted
+  // in the same cycle as a counter clear written together with it
+  assign swap_refused = csr.swap_req && !swap_allowed;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      active_bank  <= 1'b0;
-      swap_refused <= 1'b0;
-    end else begin
-      swap_refused <= csr.swap_req && !swap_allowed;
-      if (csr.swap_req && swap_allowed) active_bank <= !active_bank;
+      active_bank <= 1'b0;
+    end else if (csr.swap_req && swap_allowed) begin
+      active_bank <= !active_bank;
     end
   end
 
