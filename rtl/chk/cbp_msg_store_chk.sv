@@ -96,6 +96,15 @@ module cbp_msg_store_chk
 
     a_sum_lanes :
     assert property (@(posedge clk) disable iff (!rst_n) sum_cmd.valid |-> sum_lanes_ok[slot]);
+
+    // An idle or dropped output command carries no block
+    a_v2c_idle_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !v2c_cmd.valid |-> !v2c_cmd.slot[slot].valid);
+
+    a_sum_idle_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !sum_cmd.valid |-> !sum_cmd.slot[slot].valid);
   end
 
   // Copies of the command presented by the node arrays

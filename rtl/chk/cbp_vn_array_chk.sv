@@ -75,6 +75,11 @@ module cbp_vn_array_chk
       cmd_sweep.valid |-> cmd_sweep.kind == SWEEP_INIT || cmd_sweep.kind == SWEEP_RESTART)
   else $error("sweep of unknown kind");
 
+  a_sweep_idle_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cmd_sweep.valid |-> cmd_sweep.kind == SWEEP_NONE)
+  else $error("idle sweep carries a kind");
+
   // The prior port is never asked by a sweep and a finalize at once
   a_prior_owner :
   assert property (@(posedge clk) disable iff (!rst_n) sweep_request |-> request == '0)
