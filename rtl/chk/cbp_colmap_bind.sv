@@ -3,5 +3,7 @@ bind cbp_relay_sel cbp_colmap_chk u_colmap_chk (
     .clk(clk),
     .rst_n(rst_n),
     .colmap(cmd.colmap),
-    .nb(cmd.ctx.code.nb)
+    .nb(cmd.ctx.code.nb),
+    .read_valid(post.rd_valid),
+    .read_word(post.rd_word)
 );

@@ -1,11 +1,13 @@
-// Assertions on the column map of the decode in flight, bound into cbp_relay_sel
+// Assertions on the column map of the decode in flight and the selector's posterior reads
 module cbp_colmap_chk
   import cbp_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
-    input cbp_colmap_t             colmap,
-    input logic        [COL_W-1:0] nb
+    input logic                     clk,
+    input logic                     rst_n,
+    input cbp_colmap_t              colmap,
+    input logic        [ COL_W-1:0] nb,
+    input logic                     read_valid,
+    input logic        [WORD_W-1:0] read_word
 );
 
   logic [NB_MAX-1:0]                 place_in_range;
@@ -41,5 +43,10 @@ module cbp_colmap_chk
   a_col_of_below_nb :
   assert property (@(posedge clk) disable iff (!rst_n) &col_of_in_range)
   else $error("bank word names a column at or above NB");
+
+  a_read_word_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_valid |-> read_word < WORD_W'(BANK_WORDS))
+  else $error("posterior read of word 3");
 
 endmodule

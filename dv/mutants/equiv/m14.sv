@@ -1,8 +1,9 @@
 // Export bank mask of the selector, around the line of row m14.
 // The loader fills the bank-word map only for columns below NB, so a valid entry always names
 // such a column. The template builds the entry's valid from that rule, and the column map
-// checker asserts it on every cycle (a_col_of_below_nb). The posterior read word counts 0 to 2,
-// so the unused code 3 is folded onto word 2.
+// checker asserts it on every cycle (a_col_of_below_nb). The mask is used only while a
+// posterior read is in flight, and its word is then 0 to 2 (a_read_word_range), so the template
+// folds the code 3 onto word 2.
 module m14 (
     input  logic [7:0][2:0]      entry_valid,
     input  logic [7:0][2:0][4:0] entry_col,
