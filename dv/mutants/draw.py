@@ -14,8 +14,8 @@ TABLE = Path(__file__).resolve().parent / "table.tsv"
 UNITS = ["csr", "ingress", "msg", "cn", "vn", "ctrl", "sel", "egress"]
 PER_CLASS = 15
 RANDOM_WORD = "calamander"
-COLUMNS = ["id", "unit", "file", "line", "class", "operator", "test", "in_ci", "waiver", "old",
-           "new"]
+COLUMNS = ["id", "unit", "file", "line", "class", "operator", "test", "in_ci", "waiver", "open",
+           "old", "new"]
 
 # Test of each file. Lines of the rotator and of the check-node array have a unit testbench,
 # every other file names the top-level case that exercises it hardest.
@@ -399,6 +399,7 @@ def main():
             "test": test_of(row["file"], row["text"]),
             "in_ci": "no",
             "waiver": "",
+            "open": "",
             "old": row["text"],
             "new": new_text,
         })

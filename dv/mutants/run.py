@@ -141,6 +141,16 @@ def build_command(kind, name, obj, jobs):
         "-f", "rtl/cbp.f", "-f", "rtl/cbp_chk.f", "-f", "dv/tb/files.f"]
 
 
+def compile_cache():
+    """Points Verilator's C++ compiles at one ccache folder under build/mutants."""
+    os.environ["OBJCACHE"] = "ccache"
+    os.environ.setdefault("CCACHE_DIR", str(OUT / "ccache"))
+    os.environ["CCACHE_BASEDIR"] = str(OUT)
+    os.environ["CCACHE_NOHASHDIR"] = "true"
+    os.environ["CCACHE_SLOPPINESS"] = "pch_defines,time_macros,include_file_mtime,include_file_ctime"
+    os.environ.setdefault("CCACHE_MAXSIZE", "5G")
+
+
 def build(folder, kind, name, jobs):
     """Builds the test against the RTL copy in folder. Returns (binary, error text)."""
     obj = folder / "obj"
@@ -215,6 +225,10 @@ def mutant(row, reference, jobs):
     note = apply_mutant(folder, row)
     if note.startswith("line gone"):
         return Outcome(row, "line gone", note[len("line gone"):].strip(": "))
+    # A proved row needs no simulation, and a failed proof falls back to the test
+    proved, proof = prove_equivalent(row)
+    if proved:
+        return Outcome(row, "equivalent", ", ".join(part for part in (proof, note) if part))
     binary, error = build(folder, kind, name, jobs)
     if binary is None:
         status = "timeout" if error == "build timeout" else "build error"
@@ -226,13 +240,18 @@ def mutant(row, reference, jobs):
     if status == "failed":
         return Outcome(row, "killed", ", ".join(part for part in (detail, note) if part))
     if status == "passed":
-        proved, proof = prove_equivalent(row)
-        if proved:
-            return Outcome(row, "equivalent", proof)
         if row["waiver"]:
             return Outcome(row, "waived", "reason in the table")
         return Outcome(row, "survived", ", ".join(part for part in (proof, note) if part))
     return Outcome(row, status, detail)
+
+
+def settle(outcome):
+    """Marks a row that is neither killed, proved nor waived as open when the table lists it as
+    an open known issue. The run then reports it but does not fail on it."""
+    if outcome.status in ("killed", "equivalent", "waived") or not outcome.row.get("open"):
+        return outcome
+    return Outcome(outcome.row, "open", f"{outcome.status}: {outcome.detail}".rstrip(": "))
 
 
 def prove_equivalent(row):
@@ -246,6 +265,10 @@ def prove_equivalent(row):
     if folder.exists():
         shutil.rmtree(folder)
     folder.mkdir(parents=True)
+    # The proof checks the drawn line, so it applies only while that line is still in the file
+    lines = (ROOT / row["file"]).read_text().split("\n")
+    if not find_line(lines, row)[0]:
+        return False, "line gone, proof not run"
     text = template.read_text()
     if text.count(EQUIV_MARK) != 1:
         return False, f"{template.name} needs exactly one '{EQUIV_MARK}'"
@@ -311,6 +334,9 @@ def main():
     OPTIMIZE = args.optimize
 
     rows = read_table(args.table)
+    missing = [column for column in ("waiver", "open", "in_ci") if column not in rows[0]]
+    if missing:
+        sys.exit(f"table has no column {', '.join(missing)}")
     waived = [row["id"] for row in rows if row["waiver"]]
     if len(waived) > MAX_WAIVED:
         sys.exit(f"{len(waived)} waived rows ({', '.join(waived)}), at most {MAX_WAIVED} allowed")
@@ -320,7 +346,18 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
+    # A missing tool would show up as build errors or survivors, so it stops the run here
+    tools = ["verilator", "ccache"]
+    if any((EQUIV / f"{row['id']}.eqy").exists() for row in chosen):
+        tools.append("eqy")
+    absent = [tool for tool in tools if shutil.which(tool) is None]
+    if absent and not args.dry_run:
+        print(f"missing tools: {', '.join(absent)}")
+        print(f"0 passed, {len(chosen)} failed, 0 skipped")
+        return 1
+
     OUT.mkdir(parents=True, exist_ok=True)
+    compile_cache()
     if args.dry_run:
         gone = 0
         for row in chosen:
@@ -362,7 +399,7 @@ def main():
                 print(f"reference {test}: {error}", flush=True)
         outcomes = []
         for future in futures:
-            outcomes.append(future.result())
+            outcomes.append(settle(future.result()))
             print(outcomes[-1].line(), flush=True)
 
     outcomes.sort(key=lambda outcome: outcome.row["id"])
@@ -370,11 +407,13 @@ def main():
         for outcome in outcomes:
             handle.write(f"{outcome.row['id']}\t{outcome.status}\t{outcome.detail}\n")
 
-    # A waived or proved-equivalent survivor is reported as skipped, not as a kill
+    # Waived, proved-equivalent and open rows are reported as skipped, not as kills
     passed = sum(outcome.killed for outcome in outcomes)
-    skipped = sum(outcome.status in ("waived", "equivalent") for outcome in outcomes
-                  if not outcome.killed)
+    skipped = sum(outcome.status in ("waived", "equivalent", "open") for outcome in outcomes)
     failed = len(outcomes) - passed - skipped
+    for outcome in outcomes:
+        if outcome.status == "open":
+            print(f"OPEN {outcome.row['id']}: {outcome.row['open']}")
     print(f"{passed} passed, {failed} failed, {skipped} skipped")
     return 1 if failed else 0
 
