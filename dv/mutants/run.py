@@ -165,7 +165,7 @@ def build(folder, kind, name, jobs):
     return obj / f"V{top}", ""
 
 
-def run_test(binary, folder, kind, name, watchdog):
+def run_test(binary, folder, kind, name, watchdog, mutated):
     """Runs the built test. Returns (status, detail, simulated end time of a unit run)."""
     if kind == "unit":
         command = [str(binary), "+verilator+rand+reset+2", "+verilator+seed+1",
@@ -174,6 +174,8 @@ def run_test(binary, folder, kind, name, watchdog):
         case = OUT / "cases" / CASE_BUILD / name
         command = [str(binary), f"+case={case}", "+verilator+rand+reset+2",
                    f"+verilator+seed+{run_tests.settings_seed(case)}"]
+        if mutated:
+            command.append("+stop_at_first_error")
     code, output = run_tests.run(command, folder / "run.log", RUN_TIMEOUT, cwd=folder)
     end = re.findall(r"watchdog: end at (\d+)", output)
     end_time = int(end[-1]) if end else 0
@@ -212,7 +214,7 @@ def reference_run(test, built, generated):
             return error, 0
     folder = binary.parent.parent / "runs" / name
     folder.mkdir(parents=True, exist_ok=True)
-    status, detail, end_time = run_test(binary, folder, kind, name, 0)
+    status, detail, end_time = run_test(binary, folder, kind, name, 0, False)
     if status != "passed":
         return f"test fails on the unmutated RTL: {detail}", 0
     return "", WATCHDOG_FACTOR * end_time + WATCHDOG_MARGIN
@@ -236,7 +238,7 @@ def mutant(row, reference, jobs):
     error, limit = reference.result()
     if error:
         return Outcome(row, "not run", f"mutant builds, {error}")
-    status, detail, _ = run_test(binary, folder, kind, name, limit)
+    status, detail, _ = run_test(binary, folder, kind, name, limit, True)
     if status == "failed":
         return Outcome(row, "killed", ", ".join(part for part in (detail, note) if part))
     if status == "passed":
@@ -381,16 +383,20 @@ def main():
     reference_builds = len({"top" if test_kind(test)[0] == "case" else test for test in tests})
     build_jobs = max(1, args.jobs // min(args.jobs, len(chosen) + reference_builds))
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        generated = {name: pool.submit(generate_case, name) for name in cases}
+    # The reference runs spend most of their time waiting for the reference builds, so they get
+    # their own threads and never hold a build slot idle
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=len(tests)) as waiting:
         keys = sorted({"top" if kind == "case" else name
                        for kind, name in (test_kind(test) for test in tests)})
         built = {key: pool.submit(reference_build, key, build_jobs) for key in keys}
+        generated = {name: pool.submit(generate_case, name) for name in cases}
         references = {}
         for test in tests:
             kind, name = test_kind(test)
             key = "top" if kind == "case" else name
-            references[test] = pool.submit(reference_run, test, built[key], generated.get(name))
+            references[test] = waiting.submit(reference_run, test, built[key],
+                                              generated.get(name))
         futures = [pool.submit(mutant, row, references[row["test"]], build_jobs) for row in chosen]
 
         for test in tests:

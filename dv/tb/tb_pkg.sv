@@ -31,6 +31,11 @@ package tb_pkg;
     errors++;
     if (errors == 1) first_error = message;
     if (errors <= 20) $display("ERROR: %s", message);
+    // Mutant runs only need the verdict, and a broken design can take long to reach the watchdog
+    if ($test$plusargs("stop_at_first_error")) begin
+      $display("%s: FAIL stopped at the first error: %s", case_name, message);
+      $fatal(1, "test failed");
+    end
   endfunction
 
   function automatic void check(input bit condition, input string message);
