@@ -25,11 +25,20 @@ module tb_trace_mon
   longint d0;
   tb_pkg::word_t lanes;
 
-  // Idle lanes of the slot's code are left out, because the trace does not define them
+  // Idle lanes of the slot's code are left out, because the trace does not define them. The
+  // bank comes from the model's expected status beat where the model gives it, because the two
+  // banks can hold codes of different Z in one slot.
   function automatic tb_pkg::word_t lane_mask_of(input int unsigned decode_seq);
     tb_pkg::code_item code;
     foreach (tb_pkg::syndrome_log[n]) begin
       if (tb_pkg::syndrome_log[n].seq == decode_seq) begin
+        foreach (tb_pkg::tc.expected[e]) begin
+          if (tb_pkg::tc.expected[e].seq == decode_seq && tb_pkg::tc.expected[e].mask[ST_BANK]) begin
+            code = tb_pkg::tc.code_for(tb_pkg::tc.expected[e].status[ST_BANK],
+                                       tb_pkg::syndrome_log[n].slot);
+            if (code != null) return code.lane_mask();
+          end
+        end
         for (int bank = 0; bank < 2; bank++) begin
           code = tb_pkg::tc.code_for(bank[0], tb_pkg::syndrome_log[n].slot);
           if (code != null) return code.lane_mask();
