@@ -4,13 +4,21 @@ SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
 CBP_ROOT := $(patsubst %/,%,$(dir $(SYN_DIR)))
 
 export PLATFORM = asap7
-export DESIGN_NAME = cbp_top
-export DESIGN_NICKNAME = cbp
-export WORK_HOME ?= $(CBP_ROOT)/build/syn
 
 # Sources in file-list order, checkers excluded
 export VERILOG_FILES = $(addprefix $(CBP_ROOT)/,$(filter %.sv %.v,$(file < $(CBP_ROOT)/rtl/cbp.f)))
+
+# Whole block, or one unit in its wrapper of syn/units when CBP_UNIT names it (cn_array, ...)
+ifeq ($(CBP_UNIT),)
+export DESIGN_NAME = cbp_top
+export DESIGN_NICKNAME = cbp
 export VERILOG_TOP_PARAMS = RELAY 1 POSTERIOR_EXPORT 1
+else
+export DESIGN_NAME = cbp_unit_$(CBP_UNIT)
+export DESIGN_NICKNAME = cbp_$(CBP_UNIT)
+export VERILOG_FILES += $(SYN_DIR)/units/cbp_unit_$(CBP_UNIT).sv
+endif
+export WORK_HOME ?= $(CBP_ROOT)/build/syn
 export SDC_FILE = $(SYN_DIR)/constraints.sdc
 
 # Front end
@@ -30,6 +38,12 @@ export ADDITIONAL_LEFS = $(foreach m,$(CBP_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(CBP_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
+
+# Hierarchical synthesis. Every module above the keep size stays a module of its own, so ABC
+# maps a unit that is instantiated several times (rotators, variable-node banks) only once.
+# A flat run of the whole block did not get through ABC.
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 5000
 
 # Floorplan
 export CORE_UTILIZATION = 40

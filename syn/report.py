@@ -1,13 +1,14 @@
 #!/usr/bin/env python3
-"""Summary of the synthesis statistics and the slow-corner timing of cbp_top."""
+"""Summary of the synthesis statistics and the slow-corner timing of a synthesized top."""
 
 import re
 import sys
 from pathlib import Path
 
-TOP = "cbp_top"
 MACRO_PREFIX = "fake"
 PATHS_SHOWN = 10
+
+COUNT_LINE = re.compile(r"^\s*(\d+)\s+([\d.]+|-)\s+(\S+)$")
 
 
 class ReportError(Exception):
@@ -20,31 +21,96 @@ def read(path):
     return path.read_text()
 
 
-def synth_figures(text):
-    section = re.search(rf"^=== {TOP} ===$(.*?)(?=^=== |\Z)", text, re.M | re.S)
-    if not section:
-        raise ReportError(f"no statistics section for {TOP}")
-    body = section.group(1)
+def sections(text):
+    found = {}
+    for match in re.finditer(r"^=== (.+?) ===$(.*?)(?=^=== |\Z)", text, re.M | re.S):
+        found[match.group(1)] = match.group(2)
+    return found
 
+
+def cell_types(body):
+    """Cell types listed under the cells line of a statistics block, up to the submodules."""
     cells = re.search(r"^\s*(\d+)\s+(?:[\d.]+\s+)?cells$", body, re.M)
     if not cells:
         raise ReportError("no cell count in the statistics")
+    types = {}
+    for line in body[cells.end():].splitlines():
+        match = COUNT_LINE.match(line)
+        if not match:
+            if line.strip() and not line.strip().startswith(("Chip area", "of which")):
+                break
+            continue
+        if match.group(3) in ("submodules", "memories", "processes"):
+            break
+        types[match.group(3)] = int(match.group(1))
+    if not types:
+        raise ReportError("no cell types in the statistics")
+    return int(cells.group(1)), types
 
-    area = re.search(rf"^\s*Chip area for module '\\?{TOP}': ([\d.]+)$", body, re.M)
+
+def submodule_counts(body):
+    counts = {}
+    listing = re.search(r"^\s*\d+\s+(?:[\d.]+|-)\s+submodules$(.*?)(?=^\s*$|^\s*Chip area|\Z)",
+                        body, re.M | re.S)
+    if listing:
+        for line in listing.group(1).splitlines():
+            match = COUNT_LINE.match(line)
+            if match:
+                counts[match.group(3)] = int(match.group(1))
+    return counts
+
+
+def synth_figures(text, top):
+    found = sections(text)
+    if top not in found:
+        raise ReportError(f"no statistics section for {top}")
+    hierarchy = found.get("design hierarchy")
+
+    modules = []
+    if hierarchy is None:
+        body = found[top]
+        area = re.search(rf"^\s*Chip area for module '\\?{top}': ([\d.]+)$", body, re.M)
+    else:
+        # Totals follow the second count header, module sizes come before it
+        parts = re.split(r"^\s*\+-+Count including submodules\.$", hierarchy, flags=re.M)
+        if len(parts) < 3:
+            raise ReportError("design hierarchy section is cut short")
+        body = parts[2]
+        area = re.search(rf"^\s*Chip area for top module '\\?{top}': ([\d.]+)$", body, re.M)
+
+        sizes = {}
+        for line in parts[1].splitlines():
+            match = COUNT_LINE.match(line)
+            if match:
+                sizes[match.group(3)] = (int(match.group(1)), float(match.group(2)))
+        if top not in sizes:
+            raise ReportError(f"no size of {top} in the design hierarchy")
+
+        # Instances of every module below the top, walking down from it
+        children = {name: submodule_counts(found.get(name, "")) for name in sizes}
+        instances = {top: 1}
+        pending = [top]
+        while pending:
+            parent = pending.pop()
+            for child, count in children.get(parent, {}).items():
+                if child not in sizes:
+                    continue
+                instances[child] = instances.get(child, 0) + count * instances[parent]
+                pending.append(child)
+        for name, (cells, area_each) in sizes.items():
+            if name != top:
+                modules.append((name, instances.get(name, 0), cells, area_each))
+        modules.sort(key=lambda module: -module[2] * module[1])
+
     if not area:
         raise ReportError("no chip area in the statistics")
-
-    cell_types = {}
-    for match in re.finditer(r"^\s*(\d+)\s+(?:[\d.]+|-)\s+(\S+)$", body[cells.end():], re.M):
-        cell_types[match.group(2)] = int(match.group(1))
-    if not cell_types:
-        raise ReportError("no cell types in the statistics")
-    unmapped = [name for name in cell_types if name.startswith("$")]
+    cells, types = cell_types(body)
+    unmapped = [name for name in types if name.startswith("$")]
     if unmapped:
         raise ReportError(f"unmapped cells in the netlist: {', '.join(unmapped)}")
 
-    macros = {name: count for name, count in cell_types.items() if name.startswith(MACRO_PREFIX)}
-    return int(cells.group(1)), float(area.group(1)), macros
+    macros = {name: count for name, count in types.items() if name.startswith(MACRO_PREFIX)}
+    return cells, float(area.group(1)), macros, modules
 
 
 def timing_figures(text):
@@ -75,18 +141,20 @@ def timing_figures(text):
 
 
 def main():
-    if len(sys.argv) != 2:
-        print("usage: report.py <reports folder>", file=sys.stderr)
+    if len(sys.argv) != 3:
+        print("usage: report.py <reports folder> <top module>", file=sys.stderr)
         return 2
     reports = Path(sys.argv[1])
+    top = sys.argv[2]
     try:
-        cells, area, macros = synth_figures(read(reports / "synth_stat.txt"))
+        cells, area, macros, modules = synth_figures(read(reports / "synth_stat.txt"), top)
         figures, paths = timing_figures(read(reports / "cbp_sta_summary.txt"))
     except ReportError as error:
         print(f"report: {error}", file=sys.stderr)
         return 1
 
     worst = float(figures["worst_slack"])
+    print(f"top                   {top}")
     print(f"cells                 {cells}")
     print(f"area (um^2)           {area:.1f}")
     print(f"macros                {sum(macros.values())}")
@@ -95,6 +163,11 @@ def main():
     print(f"corner                {figures['corner']}")
     print(f"worst slack (ps)      {worst:.1f}")
     print(f"total neg. slack (ps) {float(figures['total_negative_slack']):.1f}")
+    if modules:
+        print()
+        print(f"{'kept module':<48} {'instances':>9} {'cells each':>10} {'area each':>10}")
+        for name, count, module_cells, module_area in modules:
+            print(f"{name[:48]:<48} {count:>9} {module_cells:>10} {module_area:>10.1f}")
     print()
     print(f"{'slack (ps)':>10}  start -> end")
     for slack, start, end in paths:

@@ -4,6 +4,12 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
 set corner WC
+
+# The reset net has no buffer tree before placement, so its single unbuffered net to every flop
+# would swamp the report. Paths from rst_n are timed after placement, once the net is buffered.
+if {[llength [get_ports -quiet rst_n]] > 0} {
+  set_false_path -from [get_ports rst_n]
+}
 set path_count 10
 set summary_file $::env(REPORTS_DIR)/cbp_sta_summary.txt
 set detail_file $::env(REPORTS_DIR)/cbp_sta_paths.txt
