@@ -8,7 +8,8 @@ from pathlib import Path
 MACRO_PREFIX = "fake"
 PATHS_SHOWN = 10
 
-COUNT_LINE = re.compile(r"^\s*(\d+)\s+([\d.]+|-)\s+(\S+)$")
+NUMBER = r"[\d.]+(?:[eE][+-]?\d+)?"
+COUNT_LINE = re.compile(rf"^\s*(\d+)\s+({NUMBER}|-)\s+(\S+)$")
 
 
 class ReportError(Exception):
@@ -30,7 +31,7 @@ def sections(text):
 
 def cell_types(body):
     """Cell types listed under the cells line of a statistics block, up to the submodules."""
-    cells = re.search(r"^\s*(\d+)\s+(?:[\d.]+\s+)?cells$", body, re.M)
+    cells = re.search(rf"^\s*(\d+)\s+(?:{NUMBER}\s+)?cells$", body, re.M)
     if not cells:
         raise ReportError("no cell count in the statistics")
     types = {}
@@ -50,7 +51,7 @@ def cell_types(body):
 
 def submodule_counts(body):
     counts = {}
-    listing = re.search(r"^\s*\d+\s+(?:[\d.]+|-)\s+submodules$(.*?)(?=^\s*$|^\s*Chip area|\Z)",
+    listing = re.search(rf"^\s*\d+\s+(?:{NUMBER}|-)\s+submodules$(.*?)(?=^\s*$|^\s*Chip area|\Z)",
                         body, re.M | re.S)
     if listing:
         for line in listing.group(1).splitlines():
@@ -78,28 +79,31 @@ def synth_figures(text, top):
         body = parts[2]
         area = re.search(rf"^\s*Chip area for top module '\\?{top}': ([\d.]+)$", body, re.M)
 
+        # Each module's own cells and area, without its submodules
         sizes = {}
-        for line in parts[1].splitlines():
-            match = COUNT_LINE.match(line)
-            if match:
-                sizes[match.group(3)] = (int(match.group(1)), float(match.group(2)))
-        if top not in sizes:
-            raise ReportError(f"no size of {top} in the design hierarchy")
+        for name, module_body in found.items():
+            if name == "design hierarchy":
+                continue
+            own_cells, _ = cell_types(module_body)
+            own_area = re.search(rf"^\s*Chip area for module '\\?{re.escape(name)}': ([\d.]+)$",
+                                 module_body, re.M)
+            if not own_area:
+                raise ReportError(f"no chip area for module {name}")
+            sizes[name] = (own_cells, float(own_area.group(1)))
 
         # Instances of every module below the top, walking down from it
-        children = {name: submodule_counts(found.get(name, "")) for name in sizes}
+        children = {name: submodule_counts(found[name]) for name in sizes}
         instances = {top: 1}
         pending = [top]
         while pending:
             parent = pending.pop()
             for child, count in children.get(parent, {}).items():
                 if child not in sizes:
-                    continue
+                    raise ReportError(f"no statistics section for submodule {child}")
                 instances[child] = instances.get(child, 0) + count * instances[parent]
                 pending.append(child)
-        for name, (cells, area_each) in sizes.items():
-            if name != top:
-                modules.append((name, instances.get(name, 0), cells, area_each))
+        for name, (own_cells, own_area) in sizes.items():
+            modules.append((name, instances.get(name, 0), own_cells, own_area))
         modules.sort(key=lambda module: -module[2] * module[1])
 
     if not area:
@@ -165,7 +169,8 @@ def main():
     print(f"total neg. slack (ps) {float(figures['total_negative_slack']):.1f}")
     if modules:
         print()
-        print(f"{'kept module':<48} {'instances':>9} {'cells each':>10} {'area each':>10}")
+        print("cells of each kept module, without its submodules")
+        print(f"{'module':<48} {'instances':>9} {'cells each':>10} {'area each':>10}")
         for name, count, module_cells, module_area in modules:
             print(f"{name[:48]:<48} {count:>9} {module_cells:>10} {module_area:>10.1f}")
     print()
