@@ -218,25 +218,30 @@ module cbp_cfg_loader
     return 5'(bank) * 5'(BANK_WORDS) + 5'(word);
   endfunction
 
+  // Every entry is checked against the places taken by earlier beats and by the earlier entries
+  // of its own beat in parallel, so the check does not grow a chain across the beat.
   always_comb begin
-    logic [PLACES-1:0] taken;
-    logic [ COL_W-1:0] col;
-    logic [BANK_W-1:0] bank;
-    logic [WORD_W-1:0] word;
-    taken = place_taken;
+    logic [ENTRIES_PER_BEAT-1:0]             live;
+    logic [ENTRIES_PER_BEAT-1:0][BANK_W-1:0] bank;
+    logic [ENTRIES_PER_BEAT-1:0][WORD_W-1:0] word;
     map_range_bad = 1'b0;
     map_collision = 1'b0;
     for (int k = 0; k < ENTRIES_PER_BEAT; k++) begin
-      col  = map_col_base + COL_W'(k);
-      bank = beat_data[8*k+:BANK_W];
-      word = beat_data[8*k+BANK_W+:WORD_W];
-      if (col < hdr_nb) begin
-        if (word >= WORD_W'(BANK_WORDS)) begin
+      bank[k] = beat_data[8*k+:BANK_W];
+      word[k] = beat_data[8*k+BANK_W+:WORD_W];
+      live[k] = 1'b0;
+      if (map_col_base + COL_W'(k) < hdr_nb) begin
+        if (word[k] >= WORD_W'(BANK_WORDS)) begin
           map_range_bad = 1'b1;
         end else begin
-          if (taken[place_index(bank, word)]) map_collision = 1'b1;
-          taken[place_index(bank, word)] = 1'b1;
+          live[k] = 1'b1;
         end
+      end
+    end
+    for (int k = 0; k < ENTRIES_PER_BEAT; k++) begin
+      if (live[k] && place_taken[place_index(bank[k], word[k])]) map_collision = 1'b1;
+      for (int m = 0; m < k; m++) begin
+        if (live[k] && live[m] && bank[m] == bank[k] && word[m] == word[k]) map_collision = 1'b1;
       end
     end
   end
@@ -294,51 +299,85 @@ module cbp_cfg_loader
     return (col < COL_W'(NB_MAX)) ? map[col].bank : '0;
   endfunction
 
+  // The entries of one beat are checked in parallel. A bank or column count takes all of its
+  // entries of the beat in one add, and a count that passes its limit within the beat is caught
+  // from the sum, which flags the same beats as counting the entries one by one.
   always_comb begin
-    logic [ENTRY_BITS-1:0] raw;
-    logic pad;
-    logic [ROW_W-1:0] row;
-    logic [COL_W-1:0] col;
-    logic [SHIFT_W-1:0] shift;
-    logic [BANK_W-1:0] bank;
-    col_total_next = col_total;
+    logic [ENTRIES_PER_CFG_BEAT-1:0]              live;
+    logic [ENTRIES_PER_CFG_BEAT-1:0]              in_range;
+    logic [ENTRIES_PER_CFG_BEAT-1:0][  ROW_W-1:0] row;
+    logic [ENTRIES_PER_CFG_BEAT-1:0][  COL_W-1:0] col;
+    logic [ENTRIES_PER_CFG_BEAT-1:0][SHIFT_W-1:0] shift;
+    logic [ENTRIES_PER_CFG_BEAT-1:0][ BANK_W-1:0] bank;
+    logic [ENTRIES_PER_CFG_BEAT-1:0]              match;
+    logic [               SLOTS-1:0][        1:0] bank_base;
+    logic [                     2:0]              bank_sum;
+    logic [           WEIGHT_BITS:0]              col_sum;
     block_seen_next = block_seen;
     beat_rows_next = order_group[0] ? beat_rows : '0;
-    beat_bank_count_next = order_group[0] ? beat_bank_count : '0;
-    block_count_next = block_count;
+    bank_base = order_group[0] ? beat_bank_count : '0;
     row_used_next = row_used;
     col_used_next = col_used;
     order_range_bad = 1'b0;
     order_duplicate = 1'b0;
     order_weight_bad = 1'b0;
     order_bank_bad = 1'b0;
+
+    // Entry fields
     for (int i = 0; i < ENTRIES_PER_CFG_BEAT; i++) begin
-      raw   = beat_data[ENTRY_BITS*i+:ENTRY_BITS];
-      pad   = raw[15];
-      row   = raw[14:11];
-      col   = raw[10:6];
-      shift = raw[5:0];
-      bank  = bank_of(place, col);
-      if (!pad) begin
-        if (row >= hdr_mb || col >= hdr_nb || Z_W'(shift) >= hdr_z || order_beat >= hdr_beats) begin
+      live[i] = !beat_data[ENTRY_BITS*i+15];
+      row[i] = beat_data[ENTRY_BITS*i+11+:ROW_W];
+      col[i] = beat_data[ENTRY_BITS*i+6+:COL_W];
+      shift[i] = beat_data[ENTRY_BITS*i+:SHIFT_W];
+      bank[i] = bank_of(place, col[i]);
+      in_range[i] = live[i] && row[i] < ROW_W'(MB_MAX) && col[i] < COL_W'(NB_MAX);
+      if (live[i]) begin
+        if (row[i] >= hdr_mb || col[i] >= hdr_nb || Z_W'(shift[i]) >= hdr_z ||
+            order_beat >= hdr_beats) begin
           order_range_bad = 1'b1;
         end
-        block_count_next = block_count_next + 1'b1;
-        beat_rows_next[row] = 1'b1;
-        if (beat_bank_count_next[bank] == 2'd2) order_bank_bad = 1'b1;
-        if (beat_bank_count_next[bank] != 2'd3) begin
-          beat_bank_count_next[bank] = beat_bank_count_next[bank] + 1'b1;
-        end
-        if (row < ROW_W'(MB_MAX) && col < COL_W'(NB_MAX)) begin
-          if (block_seen_next[row][col]) order_duplicate = 1'b1;
-          block_seen_next[row][col] = 1'b1;
-          row_used_next[row] = 1'b1;
-          col_used_next[col] = 1'b1;
-          if (col_total_next[col] == WEIGHT_BITS'(COL_WEIGHT_MAX)) order_weight_bad = 1'b1;
-          if (col_total_next[col] != '1) col_total_next[col] = col_total_next[col] + 1'b1;
+        beat_rows_next[row[i]] = 1'b1;
+      end
+      if (in_range[i]) begin
+        block_seen_next[row[i]][col[i]] = 1'b1;
+        row_used_next[row[i]] = 1'b1;
+        col_used_next[col[i]] = 1'b1;
+      end
+    end
+    block_count_next = block_count + NNZ_W'($countones(live));
+
+    // Duplicates, against earlier beats and earlier entries of this beat
+    for (int i = 0; i < ENTRIES_PER_CFG_BEAT; i++) begin
+      if (in_range[i] && block_seen[row[i]][col[i]]) order_duplicate = 1'b1;
+      for (int m = 0; m < i; m++) begin
+        if (in_range[i] && in_range[m] && row[m] == row[i] && col[m] == col[i]) begin
+          order_duplicate = 1'b1;
         end
       end
     end
+
+    // Blocks per bank in this ordering beat, the third one fails
+    for (int b = 0; b < SLOTS; b++) begin
+      for (int i = 0; i < ENTRIES_PER_CFG_BEAT; i++) begin
+        match[i] = live[i] && bank[i] == BANK_W'(b);
+      end
+      bank_sum = 3'(bank_base[b]) + 3'($countones(match));
+      if (bank_base[b] != 2'd3 && bank_sum >= 3'd3) order_bank_bad = 1'b1;
+      beat_bank_count_next[b] = (bank_sum >= 3'd3) ? 2'd3 : bank_sum[1:0];
+    end
+
+    // Blocks per column, the seventh one fails
+    for (int c = 0; c < NB_MAX; c++) begin
+      for (int i = 0; i < ENTRIES_PER_CFG_BEAT; i++) begin
+        match[i] = in_range[i] && col[i] == COL_W'(c);
+      end
+      col_sum = (WEIGHT_BITS + 1)'(col_total[c]) + (WEIGHT_BITS + 1)'($countones(match));
+      if (col_total[c] != '1 && col_sum > (WEIGHT_BITS + 1)'(COL_WEIGHT_MAX)) begin
+        order_weight_bad = 1'b1;
+      end
+      col_total_next[c] = col_sum[WEIGHT_BITS] ? '1 : col_sum[WEIGHT_BITS-1:0];
+    end
+
     order_rows_bad = $countones(beat_rows_next) > 2;
   end
 

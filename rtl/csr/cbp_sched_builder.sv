@@ -181,16 +181,20 @@ module cbp_sched_builder
   logic      [NB_MAX-1:0][WEIGHT_BITS-1:0] issued_next;
   cbp_beat_t                               descriptor;
 
+  // Each column adds its own count of the beat, so no increment waits for another
+  always_comb begin
+    for (int c = 0; c < NB_MAX; c++) begin
+      logic [E-1:0] match;
+      for (int k = 0; k < E; k++) begin
+        match[k] = !q_pad[k] && q_col[k] == COL_W'(c);
+      end
+      issued_next[c] = issued[c] + WEIGHT_BITS'($countones(match));
+    end
+  end
+
   always_comb begin
     logic [WEIGHT_BITS-1:0] index;
     index = '0;
-    issued_next = issued;
-    for (int k = 0; k < E; k++) begin
-      if (!q_pad[k] && q_col[k] < COL_W'(NB_MAX)) begin
-        issued_next[q_col[k]] = issued_next[q_col[k]] + 1'b1;
-      end
-    end
-
     descriptor = '0;
     descriptor.row = q_rows;
     descriptor.row_valid = q_row_valid;
