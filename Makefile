@@ -39,4 +39,6 @@ clean:
 	rm -rf build
 
 include syn/synth.mk
+include syn/pnr.mk
 include dv/mutants/mutants.mk
+include dv/gate/gate.mk

@@ -1,11 +1,18 @@
 // Shared widths, fields, encodings and timing constants of calamander-bp
+
+// Lanes per block, 64 in the product. Layout and the gate-level check build smaller copies with
+// +define+CBP_LANES=n; the image, stream and register formats keep their 64-lane layout.
+`ifndef CBP_LANES
+`define CBP_LANES 64
+`endif
+
 package cbp_pkg;
 
   // Not every build uses every shared constant.
   // verilator lint_off UNUSEDPARAM
 
   // Code geometry
-  localparam int unsigned ZMAX = 64;
+  localparam int unsigned ZMAX = `CBP_LANES;
   localparam int unsigned MB_MAX = 12;
   localparam int unsigned NB_MAX = 24;
   localparam int unsigned NNZ_MAX = 96;
@@ -156,6 +163,7 @@ package cbp_pkg;
 
   // Config image layout, in 64-bit beats
   localparam logic [15:0] IMAGE_MAGIC = 16'hCB50;
+  localparam int unsigned IMG_LANES = 64;
   localparam int unsigned IMG_HEADER = 0;
   localparam int unsigned IMG_COLMAP = 1;
   localparam int unsigned IMG_COLMAP_BEATS = 3;
@@ -191,10 +199,10 @@ package cbp_pkg;
   typedef struct packed {
     logic [15:0] budget;
     logic [15:0] queue_share;
-    logic [7:0]  iter_first;
-    logic [7:0]  iter_next;
-    logic [3:0]  legs;
-    logic [3:0]  solutions;
+    logic [7:0] iter_first;
+    logic [7:0] iter_next;
+    logic [3:0] legs;
+    logic [3:0] solutions;
     logic [ALPHA_W-1:0] alpha;
   } cbp_settings_t;
 
@@ -238,31 +246,31 @@ package cbp_pkg;
 
   // One ordering beat as precomputed by the loader, [cycle][tag] and [cycle][slot]
   typedef struct packed {
-    logic                          two_cycles;
-    logic [1:0]                    row_valid;
-    logic [1:0][ROW_W-1:0]         row;
-    logic [1:0][1:0]               first;
-    logic [1:0][1:0]               last;
-    cbp_entry_t [1:0][SLOTS-1:0]   entry;
+    logic                        two_cycles;
+    logic [1:0]                  row_valid;
+    logic [1:0][ROW_W-1:0]       row;
+    logic [1:0][1:0]             first;
+    logic [1:0][1:0]             last;
+    cbp_entry_t [1:0][SLOTS-1:0] entry;
   } cbp_beat_t;
 
   // Slot command, one per issue cycle, travels with the data through every unit
   typedef struct packed {
-    logic                     valid;
-    logic                     pass;
-    logic [EPOCH_W-1:0]       epoch;
-    logic [ITER_W-1:0]        iter;
-    logic                     c2v_zero;
-    logic                     rd_parity;
-    logic                     wr_parity;
-    logic                     leg_switch;
-    logic [LEG_W-1:0]         leg;
-    logic                     pass_last;
-    logic [1:0]               row_valid;
-    logic [1:0][ROW_W-1:0]    row;
-    logic [1:0]               first;
-    logic [1:0]               last;
-    cbp_entry_t [SLOTS-1:0]   slot;
+    logic                   valid;
+    logic                   pass;
+    logic [EPOCH_W-1:0]     epoch;
+    logic [ITER_W-1:0]      iter;
+    logic                   c2v_zero;
+    logic                   rd_parity;
+    logic                   wr_parity;
+    logic                   leg_switch;
+    logic [LEG_W-1:0]       leg;
+    logic                   pass_last;
+    logic [1:0]             row_valid;
+    logic [1:0][ROW_W-1:0]  row;
+    logic [1:0]             first;
+    logic [1:0]             last;
+    cbp_entry_t [SLOTS-1:0] slot;
   } cbp_cmd_t;
 
   // Variable-state sweep, issued by the controller at decode start and leg restart
@@ -273,13 +281,13 @@ package cbp_pkg;
   } cbp_sweep_e;
 
   typedef struct packed {
-    logic                valid;
-    logic [1:0]          kind;
-    logic [WORD_W-1:0]   word;
-    logic [EPOCH_W-1:0]  epoch;
-    logic [LEG_W-1:0]    leg;
-    logic                src_parity;
-    logic                last;
+    logic               valid;
+    logic [1:0]         kind;
+    logic [WORD_W-1:0]  word;
+    logic [EPOCH_W-1:0] epoch;
+    logic [LEG_W-1:0]   leg;
+    logic               src_parity;
+    logic               last;
   } cbp_sweep_t;
 
   // Decode context, fixed from decode start to handoff

@@ -51,8 +51,8 @@ module cbp_cfg_loader
   localparam int unsigned ENTRY_BITS = 16;
   localparam int unsigned WEIGHT_BITS = 3;
   localparam int unsigned ENTRIES_PER_CFG_BEAT = AXIS_W / ENTRY_BITS;
-  localparam int unsigned PRIOR_SUBS = ZMAX * PRIOR_W / AXIS_W;
-  localparam int unsigned STR_SUBS = ZMAX * STR_W / AXIS_W;
+  localparam int unsigned PRIOR_SUBS = IMG_LANES * PRIOR_W / AXIS_W;
+  localparam int unsigned STR_SUBS = IMG_LANES * STR_W / AXIS_W;
   localparam logic [IDX_W-1:0] IDX_PAST = IDX_W'(IMG_BEATS);
   localparam logic [STR_W-1:0] STR_NEUTRAL = 4'd4;
 
@@ -394,7 +394,7 @@ module cbp_cfg_loader
     prior_we = prior_ready && prior_ready_col < hdr_nb;
     prior_col_bank = place[prior_ready_col].bank;
     prior_addr = {load_slot, place[prior_ready_col].word};
-    prior_wdata = prior_buf;
+    prior_wdata = (ZMAX * PRIOR_W)'(prior_buf);
     for (int j = 0; j < ZMAX; j++) begin
       if (!lane_used[j]) prior_wdata[PRIOR_W*j+:PRIOR_W] = '0;
     end
@@ -441,7 +441,7 @@ module cbp_cfg_loader
     str_we = RELAY && str_ready && str_ready_col < hdr_nb;
     str_col_bank = place[str_ready_col].bank;
     str_addr = {load_slot, str_ready_leg, place[str_ready_col].word};
-    str_wdata = str_buf;
+    str_wdata = (ZMAX * STR_W)'(str_buf);
     for (int j = 0; j < ZMAX; j++) begin
       if (!lane_used[j]) str_wdata[STR_W*j+:STR_W] = STR_NEUTRAL;
     end

@@ -1,0 +1,81 @@
+#!/usr/bin/env python3
+"""Print the layout figures of each run folder under build/pnr."""
+
+import re
+import sys
+from pathlib import Path
+
+FIELDS = ["cells", "area", "setup WC", "hold WC", "setup BC", "hold BC", "unrouted"]
+
+
+def fail(message):
+    sys.exit(f"pnr_report: {message}")
+
+
+def read_summary(path):
+    if not path.is_file():
+        fail(f"{path} is missing")
+    values = {}
+    ended = False
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if not words:
+            continue
+        if words == ["end"]:
+            ended = True
+        elif words[0] == "design":
+            values["design"] = words[1]
+        elif words[0] in ("cells", "area", "unrouted") and len(words) == 2:
+            values[words[0]] = float(words[1])
+        elif words[0] in ("setup", "hold") and len(words) == 3:
+            values[f"{words[0]} {words[1]}"] = float(words[2])
+        else:
+            fail(f"{path}: cannot parse '{line}'")
+    if not ended:
+        fail(f"{path} has no end line")
+    for field in FIELDS:
+        if field not in values:
+            fail(f"{path} has no {field} line")
+    return values
+
+
+def drc_count(path):
+    # Every violation of the router's report begins with a "violation type" line
+    if not path.is_file():
+        fail(f"{path} is missing")
+    return len(re.findall(r"^\s*violation type", path.read_text(), re.M))
+
+
+def lanes(run):
+    # written by syn/pnr.mk when it starts the run
+    path = run / "lanes.txt"
+    if not path.is_file():
+        fail(f"{path} is missing")
+    text = path.read_text().strip()
+    if not text.isdigit():
+        fail(f"{path}: cannot parse '{text}'")
+    return int(text)
+
+
+def main(runs):
+    if not runs:
+        fail("no run folder given")
+    header = f"{'run':<10} {'lanes':>5} {'cells':>7} {'area um2':>9} {'setup WC':>9} {'hold WC':>8} " \
+             f"{'setup BC':>9} {'hold BC':>8} {'unrouted':>8} {'DRC':>5}  result"
+    print(header)
+    failed = False
+    for run in map(Path, runs):
+        reports = run / "reports/asap7/cbp/base"
+        values = read_summary(reports / "cbp_pnr_summary.txt")
+        drc = drc_count(reports / "5_route_drc.rpt")
+        slacks = [values[f] for f in FIELDS[2:6]]
+        clean = min(slacks) >= 0 and values["unrouted"] == 0 and drc == 0
+        failed |= not clean
+        print(f"{run.name:<10} {lanes(run):>5} {values['cells']:>7.0f} {values['area']:>9.1f} "
+              f"{slacks[0]:>9.1f} {slacks[1]:>8.1f} {slacks[2]:>9.1f} {slacks[3]:>8.1f} "
+              f"{values['unrouted']:>8.0f} {drc:>5}  {'clean' if clean else 'FAIL'}")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main(sys.argv[1:]))
