@@ -54,8 +54,10 @@ def syndrome_lines(folder):
         words = text.split()
         if words == ["batch"]:
             sys.exit("gate_case: tb_gate runs a single batch")
-        seq, slot, gap, beats, change = (int(w, 16) for w in words[:5])
-        if change != 0xFFFFFFFF and words[4] != "-1":
+        # sequence number and slot in hex, gap, beat count and tuser change in decimal
+        seq, slot = int(words[0], 16), int(words[1], 16)
+        gap, beats, change = (int(w) for w in words[2:5])
+        if change >= 0:
             sys.exit("gate_case: tuser changes are not supported by tb_gate")
         rows = [int(w, 16) for w in words[5:]]
         for beat in range(beats):
