@@ -9,7 +9,7 @@ GATE_FLOW = $(MAKE) -C $(GATE_WORK) -f $(FLOW_HOME)/Makefile \
   VERILOG_DEFINES="-D CBP_LANES=$(GATE_LANES)" \
   SYNTH_HIERARCHICAL=1 NUM_CORES=2
 
-.PHONY: gate gate-synth
+.PHONY: gate gate-synth gate-rtl
 
 gate-synth: synth-check-flow
 	mkdir -p $(GATE_WORK)
@@ -23,3 +23,11 @@ gate: gate-synth
 	  syn/models/fakeregfile_32x46.sv syn/models/fakeregfile_64x64.sv
 	cd $(GATE_WORK)/case && vvp -n $(GATE_WORK)/sim | tee $(GATE_WORK)/sim.log
 	grep -q "^tb_gate: PASS" $(GATE_WORK)/sim.log
+
+# The same testbench on the RTL at the same lane count, in Verilator, as a reference for the netlist
+gate-rtl:
+	python3 dv/gate/gate_case.py --lanes $(GATE_LANES) --out $(GATE_WORK)/rtl/case
+	verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style +define+CBP_LANES=$(GATE_LANES) \
+	  -f rtl/cbp.f dv/gate/tb_gate.sv --top-module tb_gate -Mdir $(GATE_WORK)/rtl/obj -o sim -j 2
+	cd $(GATE_WORK)/rtl/case && $(GATE_WORK)/rtl/obj/sim | tee $(GATE_WORK)/rtl/sim.log
+	grep -q "^tb_gate: PASS" $(GATE_WORK)/rtl/sim.log
