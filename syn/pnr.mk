@@ -1,30 +1,32 @@
 # Place and route of the units on ASAP7, one flow run per unit at a reduced lane count
 
 PNR_WORK := $(CURDIR)/build/pnr
-PNR_UNITS := csr bank_mgr ingress msg_store cn_array vn_array iter_ctrl relay_sel egress
+PNR_RUNS := csr iter_ctrl cn_array bank_mgr datapath stream
 PNR_CORES ?= 2
 
-# Lanes per run, passed as CBP_LANES; units without lane-parallel logic keep the full 64
-PNR_LANES_csr := 64
-PNR_LANES_bank_mgr := 2
-PNR_LANES_ingress := 8
-PNR_LANES_msg_store := 4
-PNR_LANES_cn_array := 2
-PNR_LANES_vn_array := 2
-PNR_LANES_iter_ctrl := 64
-PNR_LANES_relay_sel := 8
-PNR_LANES_egress := 8
+# Units of each run, placed side by side in one wrapper
+PNR_UNITS_csr := cbp_csr
+PNR_UNITS_iter_ctrl := cbp_iter_ctrl
+PNR_UNITS_cn_array := cbp_cn_array
+PNR_UNITS_bank_mgr := cbp_bank_mgr
+PNR_UNITS_datapath := cbp_msg_store cbp_vn_array
+PNR_UNITS_stream := cbp_ingress cbp_relay_sel cbp_egress
 
-# Floorplan per run where the default of syn/config.mk does not fit
+# Lanes of each run, passed as CBP_LANES. Runs without lane-parallel logic keep the full 64.
+PNR_LANES_csr := 64
+PNR_LANES_iter_ctrl := 64
+PNR_LANES_cn_array := 2
+PNR_LANES_bank_mgr := 2
+PNR_LANES_datapath := 2
+PNR_LANES_stream := 8
+
+# Floorplan settings of a run where those of syn/config.mk do not fit
 PNR_FLOOR_csr :=
-PNR_FLOOR_bank_mgr :=
-PNR_FLOOR_ingress :=
-PNR_FLOOR_msg_store :=
-PNR_FLOOR_cn_array :=
-PNR_FLOOR_vn_array :=
 PNR_FLOOR_iter_ctrl :=
-PNR_FLOOR_relay_sel :=
-PNR_FLOOR_egress :=
+PNR_FLOOR_cn_array :=
+PNR_FLOOR_bank_mgr :=
+PNR_FLOOR_datapath :=
+PNR_FLOOR_stream :=
 
 PNR_RTL_FILES = $(addprefix $(CURDIR)/,$(filter %.sv %.v,$(file < $(CURDIR)/rtl/cbp.f)))
 PNR_FLOW = $(MAKE) -C $(PNR_WORK)/$* -f $(FLOW_HOME)/Makefile \
@@ -37,23 +39,23 @@ PNR_FLOW = $(MAKE) -C $(PNR_WORK)/$* -f $(FLOW_HOME)/Makefile \
 # A run at another lane count starts from scratch, because the flow does not see the define change
 PNR_PREPARE = \
   test "$$(cat $(PNR_WORK)/$*/lanes.txt 2>/dev/null)" = "$(PNR_LANES_$*)" || rm -rf $(PNR_WORK)/$*; \
-  python3 syn/pnr_wrap.py cbp_$* $(PNR_WORK)/$*/cbp_$*_flat.sv && \
+  python3 syn/pnr_wrap.py $* $(PNR_WORK)/$*/cbp_$*_flat.sv $(PNR_UNITS_$*) && \
   echo $(PNR_LANES_$*) > $(PNR_WORK)/$*/lanes.txt
 
-.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-synth-,$(PNR_UNITS))
+.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_RUNS)) $(addprefix pnr-synth-,$(PNR_RUNS))
 
-pnr: $(addprefix pnr-,$(PNR_UNITS))
-	python3 syn/pnr_report.py $(addprefix $(PNR_WORK)/,$(PNR_UNITS))
+pnr: $(addprefix pnr-,$(PNR_RUNS))
+	python3 syn/pnr_report.py $(addprefix $(PNR_WORK)/,$(PNR_RUNS))
 
 pnr-report:
-	python3 syn/pnr_report.py $(addprefix $(PNR_WORK)/,$(PNR_UNITS))
+	python3 syn/pnr_report.py $(addprefix $(PNR_WORK)/,$(PNR_RUNS))
 
 # Synthesis only, for sizing a run
-$(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%: synth-check-flow
+$(addprefix pnr-synth-,$(PNR_RUNS)): pnr-synth-%: synth-check-flow
 	$(PNR_PREPARE)
 	$(PNR_FLOW) synth
 
-$(addprefix pnr-,$(PNR_UNITS)): pnr-%: synth-check-flow
+$(addprefix pnr-,$(PNR_RUNS)): pnr-%: synth-check-flow
 	$(PNR_PREPARE)
 	$(PNR_FLOW) finish
 	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=cbp_pnr_sta

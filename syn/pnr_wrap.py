@@ -59,25 +59,44 @@ def unit_header(unit):
     return params, plain, buses
 
 
-def wrapper(unit):
-    params, plain, buses = unit_header(unit)
-    ports = list(plain)
+def wrapper(name, units):
+    """Flat-port module cbp_<name>_flat holding the units side by side, with clk and rst_n shared.
+
+    With more than one unit every other port takes the unit name without cbp_ as a prefix.
+    """
+    ports = ["input logic clk", "input logic rst_n"]
     body = []
-    connections = [f"      .{p.split()[-1]}({p.split()[-1]})" for p in plain]
-    for interface, modport, port in buses:
-        signals, modports = interface_signals(interface)
-        bus = f"{port}_bus"
-        body.append(f"  {interface} {bus} ();")
-        for direction, signal in modports[modport]:
-            flat = f"{port}_{signal}"
-            ports.append(f"{direction} {signals[signal]} {flat}")
-            if direction == "input":
-                body.append(f"  assign {bus}.{signal} = {flat};")
-            else:
-                body.append(f"  assign {flat} = {bus}.{signal};")
-        connections.append(f"      .{port}({bus}.{modport})")
-    lines = [f"// Flat-port wrapper of {unit} for layout, written by syn/pnr_wrap.py",
-             f"module {unit}_flat",
+    for unit in units:
+        prefix = f"{unit.removeprefix('cbp_')}_" if len(units) > 1 else ""
+        params, plain, buses = unit_header(unit)
+        connections = ["      .clk(clk)", "      .rst_n(rst_n)"]
+        for port in plain:
+            port_name = port.split()[-1]
+            if port_name in ("clk", "rst_n"):
+                continue
+            ports.append(" ".join(port.split()[:-1] + [prefix + port_name]))
+            connections.append(f"      .{port_name}({prefix}{port_name})")
+        for interface, modport, port in buses:
+            signals, modports = interface_signals(interface)
+            bus = f"{prefix}{port}_bus"
+            body.append(f"  {interface} {bus} ();")
+            for direction, signal in modports[modport]:
+                flat = f"{prefix}{port}_{signal}"
+                ports.append(f"{direction} {signals[signal]} {flat}")
+                if direction == "input":
+                    body.append(f"  assign {bus}.{signal} = {flat};")
+                else:
+                    body.append(f"  assign {flat} = {bus}.{signal};")
+            connections.append(f"      .{port}({bus}.{modport})")
+        body.append("")
+        overrides = ", ".join(f".{p}({p})" for p in params)
+        instance = f"u_{unit.removeprefix('cbp_')}"
+        body.append(f"  {unit} #({overrides}) {instance} (" if params else f"  {unit} {instance} (")
+        body.append(",\n".join(connections))
+        body.append("  );")
+        body.append("")
+    lines = [f"// Flat-port wrapper of {', '.join(units)} for layout, written by syn/pnr_wrap.py",
+             f"module cbp_{name}_flat",
              "  import cbp_pkg::*;",
              "#(",
              "    parameter bit RELAY = 1'b1,",
@@ -87,22 +106,18 @@ def wrapper(unit):
              ");",
              ""]
     lines += body
-    lines.append("")
-    overrides = ", ".join(f".{p}({p})" for p in params)
-    lines.append(f"  {unit} #({overrides}) u_unit (" if params else f"  {unit} u_unit (")
-    lines.append(",\n".join(connections))
-    lines.append("  );")
     lines.append("endmodule")
     return "\n".join(lines) + "\n"
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("unit")
+    parser.add_argument("name", help="run name, the wrapper is cbp_<name>_flat")
     parser.add_argument("out")
+    parser.add_argument("units", nargs="+")
     args = parser.parse_args()
     out = Path(args.out)
-    text = wrapper(args.unit)
+    text = wrapper(args.name, args.units)
     # an unchanged wrapper keeps its time stamp, so the flow does not synthesize again
     if out.is_file() and out.read_text() == text:
         return
