@@ -39,11 +39,20 @@ def read_summary(path):
     return values
 
 
-def drc_count(path):
-    # Every violation of the router's report begins with a "violation type" line
+def drc_count(path, log):
+    # Every violation of the router's report begins with a "violation type" line, and the count
+    # must agree with the router's last figure in its log
     if not path.is_file():
         fail(f"{path} is missing")
-    return len(re.findall(r"^\s*violation type", path.read_text(), re.M))
+    count = len(re.findall(r"^\s*violation type", path.read_text(), re.M))
+    if not log.is_file():
+        fail(f"{log} is missing")
+    logged = re.findall(r"Number of violations = (\d+)", log.read_text())
+    if not logged:
+        fail(f"{log} has no violation count")
+    if int(logged[-1]) != count:
+        fail(f"{path} lists {count} violations, {log} ends with {logged[-1]}")
+    return count
 
 
 def lanes(run):
@@ -67,7 +76,7 @@ def main(runs):
     for run in map(Path, runs):
         reports = run / "reports/asap7/cbp/base"
         values = read_summary(reports / "cbp_pnr_summary.txt")
-        drc = drc_count(reports / "5_route_drc.rpt")
+        drc = drc_count(reports / "5_route_drc.rpt", run / "logs/asap7/cbp/base/5_2_route.log")
         slacks = [values[f] for f in FIELDS[2:6]]
         clean = min(slacks) >= 0 and values["unrouted"] == 0 and drc == 0
         failed |= not clean
