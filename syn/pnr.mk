@@ -1,7 +1,7 @@
 # Place and route of the units on ASAP7, one flow run per unit at a reduced lane count
 
 PNR_WORK := $(CURDIR)/build/pnr
-PNR_RUNS := csr iter_ctrl cn_array bank_mgr datapath stream
+PNR_RUNS := csr iter_ctrl cn_array bank_mgr msg_store vn_array stream
 PNR_CORES ?= 2
 
 # Units of each run, placed side by side in one wrapper
@@ -9,7 +9,8 @@ PNR_UNITS_csr := cbp_csr
 PNR_UNITS_iter_ctrl := cbp_iter_ctrl
 PNR_UNITS_cn_array := cbp_cn_array
 PNR_UNITS_bank_mgr := cbp_bank_mgr
-PNR_UNITS_datapath := cbp_msg_store cbp_vn_array
+PNR_UNITS_msg_store := cbp_msg_store
+PNR_UNITS_vn_array := cbp_vn_array
 PNR_UNITS_stream := cbp_ingress cbp_relay_sel cbp_egress
 
 # Lanes of each run, passed as CBP_LANES. Runs without lane-parallel logic keep the full 64.
@@ -17,7 +18,8 @@ PNR_LANES_csr := 64
 PNR_LANES_iter_ctrl := 64
 PNR_LANES_cn_array := 2
 PNR_LANES_bank_mgr := 2
-PNR_LANES_datapath := 2
+PNR_LANES_msg_store := 2
+PNR_LANES_vn_array := 2
 PNR_LANES_stream := 8
 
 # Floorplan settings of a run where those of syn/config.mk do not fit
@@ -25,7 +27,8 @@ PNR_FLOOR_csr :=
 PNR_FLOOR_iter_ctrl :=
 PNR_FLOOR_cn_array :=
 PNR_FLOOR_bank_mgr :=
-PNR_FLOOR_datapath :=
+PNR_FLOOR_msg_store :=
+PNR_FLOOR_vn_array :=
 PNR_FLOOR_stream :=
 
 PNR_RTL_FILES = $(addprefix $(CURDIR)/,$(filter %.sv %.v,$(file < $(CURDIR)/rtl/cbp.f)))
