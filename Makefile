@@ -40,6 +40,8 @@ clean:
 	rm -rf build
 
 include syn/synth.mk
+include syn/pnr.mk
 include dv/mutants/mutants.mk
 include dv/formal/formal.mk
 include dv/cov/coverage.mk
+include dv/gate/gate.mk
