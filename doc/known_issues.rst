@@ -20,8 +20,18 @@ Checks not complete
        map to about 930,000 cells. Every unit was synthesized and timed on its own instead
        (``syn/README.rst``), so paths between units and from the ports are not timed yet.
    * - layout
-     - See ``syn/README.rst`` for the units and sizes laid out by ``make pnr`` and the runs
-       that were not made.
+     - Only the register file (``cbp_csr``, 2,834 cells) has been laid out, and it is clean at
+       both corners. The controller run (13,457 cells) was stopped in detailed routing, and the
+       check-node array, the stream units, the message store, the variable-node array and the
+       bank manager have not been laid out. The bank manager keeps 106,504 cells even at 2
+       lanes and must be split before it fits one run. ``syn/README.rst`` lists every run.
+   * - gate-level check
+     - ``make gate`` has not passed. Its testbench passes on the 8-lane RTL (``make
+       gate-rtl``), but the 534,471-cell netlist of the 8-lane top level, which takes about two
+       hours to synthesize, was never simulated.
+   * - builds below 8 lanes
+     - With ``CBP_LANES`` below 8 the export buffer selects 64 bits from a narrower column and
+       the build does not compile.
    * - formal step proof
      - The ``steps`` proof of ``make formal`` is bounded at 64 cycles from reset. Neither pdr nor
        k-induction closed it within the time the target may take. Later steps are checked by the

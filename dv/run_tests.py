@@ -22,7 +22,8 @@ BUILD_PARAMS = {
 VERILATOR = [
     "verilator", "--binary", "--timing", "--assert", "-Wall", "-Wno-fatal",
     "--x-assign", "unique", "--x-initial", "unique", "--timescale", "1ns/1ps",
-    "-CFLAGS", "-O1",
+    # The construction code of the covergroups is huge and runs once, so it is compiled at -O0
+    "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_GLOBAL=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0",
 ]
 BUILD_TIMEOUT = 2400
 GENERATE_TIMEOUT = 900
