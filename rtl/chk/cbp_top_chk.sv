@@ -128,7 +128,8 @@ module cbp_top_chk
       from_head   = PTR_W'(i) - head_q;
       if (COUNT_W'(from_decode) < bound_q) referenced[bank_q[i]] = 1'b1;
       waiting[i] = COUNT_W'(from_head) < count_q;
-      if (waiting[i] && age_q[i] > budget_q[i]) in_budget[i] = 1'b0;
+      // The bound is promised for a BUDGET of at least RESERVE only
+      if (waiting[i] && budget_q[i] >= 16'(RESERVE) && age_q[i] > budget_q[i]) in_budget[i] = 1'b0;
     end
   end
 
