@@ -22,8 +22,7 @@ refused swap) the point reads the unit that decides it.
 every run and fails when a cover point is never hit, when a cover point is missing from this
 page or when this page names a ``cover_*`` point that does not exist. The runs that hit each
 point are written to ``build/cov/cover_runs.txt``, and the test column below was taken from
-it. Tests marked as pending are not written yet, and their points are expected to stay unhit
-until they are.
+it.
 
 Line and branch coverage
 ------------------------
@@ -273,11 +272,11 @@ Bank swap
        valid slot in the inactive bank
      - ``cover_swap_refused_loading``, ``cover_swap_refused_first_beat``,
        ``cover_swap_refused_no_slot``
-     - ``registers`` and ``swap_refused_flag`` (no valid slot); the others pending
-       (bank-swap cases)
+     - ``swap_during_load``, ``swap_first_cfg_beat``, and ``registers`` and
+       ``swap_refused_flag`` (no valid slot)
    * - swap while a syndrome is queued, and in the cycle of a last syndrome beat
      - ``cover_swap_with_queued_syndrome``, ``cover_swap_at_last_beat``
-     - pending (bank-swap cases)
+     - ``swap_queued``, ``swap_hold_off``, ``swap_last_beat``, ``swap_last_beat_queued``
 
 Reset
 ~~~~~
@@ -292,12 +291,13 @@ Reset
    * - reset in every state of the controller
      - ``reset_in_state.idle``, ``reset_in_state.direct``, ``reset_in_state.run``,
        ``reset_in_state.open_cut``, ``reset_in_state.done``
-     - ``reset_mid_decode`` (run); the others pending (reset-under-traffic cases)
+     - ``reset_idle`` (idle), ``reset_mid_correction`` (direct), ``reset_sweep`` (run, done),
+       ``reset_open_cut`` (open_cut)
    * - an access in the first cycle after reset on every port that takes requests
      - ``cover_first_cycle_aw``, ``cover_first_cycle_w``, ``cover_first_cycle_ar``,
        ``cover_first_cycle_syn``, ``cover_first_cycle_cfg``
-     - ``cover_first_cycle_ar`` in ``reset_mid_decode`` and in most cases after the power-on
-       reset; the others pending (reset-under-traffic cases)
+     - every ``reset_*`` case that takes an access after its resets (``reset_idle``,
+       ``reset_mid_packet``, ``reset_mid_load``, ``reset_sweep`` and others)
 
 Running
 -------
