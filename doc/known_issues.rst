@@ -43,6 +43,8 @@ Checks not complete
    * - coverage of the counter saturation
      - The saturating arm of the 32-bit event counters in ``cbp_csr`` needs 2^32 events and is
        never hit. It is left uncovered rather than excluded, because it can be reached.
+   * - coverage of the ``ITER_NEXT`` clamp
+     - No case writes 0 to ``ITER_NEXT``, so the clamp to 1 in ``cbp_csr`` is not covered.
    * - mutant run time
      - ``make mutants`` took 31 minutes on eight cores shared with other jobs. On an idle machine
        we expect 12 to 14 minutes, and about 45 minutes on two cores.
