@@ -70,7 +70,7 @@ OpenROAD flow on ASAP7 outside CI and are described in `syn/README.rst`.
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | top-level cases, unit testbenches and model tests | all pass | 93 passed, 0 failed (model tests, two unit testbenches, every case on both builds) | `make test` |
-| line and branch coverage of the shipped RTL, both builds | 90 % each, every cover point hit | lines 99.9 %, branches 99.6 %, 117 of 117 cover points hit | `make coverage` |
+| line and branch coverage of the shipped RTL, both builds | 90 % each, every cover point hit | lines 99.9 %, branches 99.7 %, 117 of 117 cover points hit | `make coverage` |
 | SymbiYosys proofs (order and completeness, deadline decisions, step lengths, bank ownership) | all pass | 4 of 4 pass, the step proof bounded at 64 cycles | `make formal` |
 | mutant table, 30 one-line faults on copies of the RTL | every fault caught or proved equivalent, at most two waived | 23 caught, 5 proved equivalent, 2 waived | `make mutants` |
 | median latency of converged decodes, maximum code (1,536 qubits), independent errors at 1 %, output ready held high | at most 350 cycles | 119 cycles over 60 decodes, RTL simulation (case `latency_max`) | `make test` |
