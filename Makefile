@@ -10,17 +10,25 @@ SLANG_PARAMS_minimal := -G RELAY=0 -G POSTERIOR_EXPORT=0
 
 RTL_FILES := -f rtl/cbp.f -f rtl/cbp_chk.f
 
-.PHONY: all lint test elab clean accuracy $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint lint-lanes test elab clean accuracy $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
-lint: $(addprefix lint-,$(BUILDS))
+# One reduced build as well, because the lane count changes widths in every lane-parallel unit
+LINT_LANES ?= 2
+
+lint: $(addprefix lint-,$(BUILDS)) lint-lanes
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	verilator --lint-only -Wall $(PARAMS_$*) $(RTL_FILES) --top-module cbp_top
 	verilator --lint-only -Wall --timing --timescale 1ns/1ps $(PARAMS_$*) $(RTL_FILES) \
 	  -f dv/tb/files.f --top-module tb_top
 	slang -Werror $(SLANG_PARAMS_$*) $(RTL_FILES) --top cbp_top
+
+lint-lanes:
+	verilator --lint-only -Wall +define+CBP_LANES=$(LINT_LANES) $(PARAMS_default) $(RTL_FILES) \
+	  --top-module cbp_top
+	slang -Werror -D CBP_LANES=$(LINT_LANES) $(SLANG_PARAMS_default) $(RTL_FILES) --top cbp_top
 
 # COVERAGE=1 runs the suite from the instrumented build, so make coverage can report on it
 test:

@@ -1,7 +1,8 @@
 // Shared widths, fields, encodings and timing constants of calamander-bp
 
 // Lanes per block, 64 in the product. Layout and the gate-level check build smaller copies with
-// +define+CBP_LANES=n; the image, stream and register formats keep their 64-lane layout.
+// +define+CBP_LANES=n, where n is a power of two. The image, stream and register formats keep
+// their 64-lane layout.
 `ifndef CBP_LANES
 `define CBP_LANES 64
 `endif

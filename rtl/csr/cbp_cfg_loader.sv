@@ -406,7 +406,10 @@ module cbp_cfg_loader
   end
 
   // Priors, one column word per eight beats
+  // verilator lint_off UNUSEDSIGNAL
+  // A build with fewer lanes reads the 64-lane image and keeps only its own low lanes.
   logic [PRIOR_SUBS-1:0][AXIS_W-1:0] prior_buf;
+  // verilator lint_on UNUSEDSIGNAL
   logic [7:0] prior_offset;
   logic [COL_W-1:0] prior_col;
   logic prior_ready;
@@ -440,7 +443,10 @@ module cbp_cfg_loader
   end
 
   // Strengths, one column word of one leg per four beats
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the low lanes are kept in a reduced build, as for the priors.
   logic [STR_SUBS-1:0][AXIS_W-1:0] str_buf;
+  // verilator lint_on UNUSEDSIGNAL
   logic [1:0] str_sub;
   logic [COL_W-1:0] str_col;
   logic [LEG_W-1:0] str_leg;

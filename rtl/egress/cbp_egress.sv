@@ -111,7 +111,7 @@ module cbp_egress
       beat_q <= '0;
       result_q <= result.result;
       age_q <= age_inc(result.age);
-      word_q <= result.hd[0];
+      word_q <= AXIS_W'(result.hd[0]);
     end else begin
       if (cor_valid_q) begin
         age_q <= age_next;
@@ -125,7 +125,7 @@ module cbp_egress
           status_q <= 1'b1;
           word_q   <= status_word;
         end else begin
-          word_q <= hd_q[beat_q+1'b1];
+          word_q <= AXIS_W'(hd_q[beat_q+1'b1]);
         end
       end
     end

@@ -19,6 +19,7 @@ module cbp_export_buf
 );
 
   localparam int unsigned COL_BITS = ZMAX * POST_W;
+  localparam int unsigned STREAM_COL_BITS = EXP_BEATS_PER_COL * AXIS_W;
   localparam int unsigned PIECE_W = $clog2(EXP_BEATS_PER_COL);
   localparam logic [PIECE_W-1:0] PIECE_LAST = PIECE_W'(EXP_BEATS_PER_COL - 1);
   localparam logic [COL_W-1:0] COL_LAST = COL_W'(NB_MAX - 1);
@@ -64,9 +65,12 @@ module cbp_export_buf
   end
 
   // Column banks, each a separate 3 x 576-bit flop array
+  // A build with fewer lanes keeps the 576-bit stream column, so we zero-extend the stored word and
+  // the lanes it does not have are sent as zero, like any lane at or above Z.
   for (genvar k = 0; k < SLOTS; k++) begin : g_bank
     logic [BANK_WORDS-1:0][COL_BITS-1:0] words_q;
     logic [COL_BITS-1:0] column;
+    logic [STREAM_COL_BITS-1:0] stream_column;
 
     always_ff @(posedge clk) begin
       if (exp.wr_valid && exp.wr_word < WORD_W'(BANK_WORDS)) begin
@@ -75,7 +79,8 @@ module cbp_export_buf
     end
 
     assign column = (read_place.word < WORD_W'(BANK_WORDS)) ? words_q[read_place.word] : '0;
-    assign bank_piece[k] = column[read_piece*AXIS_W+:AXIS_W];
+    assign stream_column = STREAM_COL_BITS'(column);
+    assign bank_piece[k] = stream_column[read_piece*AXIS_W+:AXIS_W];
   end
 
   assign read_data = read_idle ? '0 : bank_piece[read_place.bank];

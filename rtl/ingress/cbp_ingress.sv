@@ -99,7 +99,7 @@ module cbp_ingress
   // row MB_MAX - 1, and a packet of any other length is rejected, which overrides all zero.
   always_comb begin
     rows_now = rows_q;
-    rows_now[MB_MAX-1] = s_syn_tdata;
+    rows_now[MB_MAX-1] = s_syn_tdata[ZMAX-1:0];
     any_set = 1'b0;
     for (int unsigned r = 0; r < MB_MAX; r++) begin
       any_set = any_set | (row_mask[r] & (|(rows_now[r] & lane_mask)));
@@ -141,7 +141,7 @@ module cbp_ingress
   // Syndrome buffer, beats past the twelfth are dropped
   always_ff @(posedge clk) begin
     if (accept && beat_q < BEAT_PAST) begin
-      rows_q[beat_q] <= s_syn_tdata;
+      rows_q[beat_q] <= s_syn_tdata[ZMAX-1:0];
     end
   end
 

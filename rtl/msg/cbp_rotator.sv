@@ -17,10 +17,19 @@ module cbp_rotator
 
   localparam int unsigned LEVELS = $clog2(ZMAX);
 
+  // verilator lint_off UNUSEDSIGNAL
+  // A build with fewer than 64 lanes has fewer barrel levels and leaves the high amount bits unused.
   logic [SHIFT_W-1:0] wrap_amount;
+  // verilator lint_on UNUSEDSIGNAL
   logic [Z_W-1:0] near_limit;
   logic [LEVELS:0][ZMAX-1:0][W-1:0] near_stage;
   logic [LEVELS:0][ZMAX-1:0][W-1:0] wrap_stage;
+
+  // The wrap barrel turns by amount - z modulo 2^LEVELS, which is modulo ZMAX only when the lane
+  // count is a power of two.
+  if (ZMAX != (1 << LEVELS) || ZMAX > 64) begin : g_lanes_check
+    $error("cbp_rotator: CBP_LANES must be a power of two from 1 to 64, not %0d", ZMAX);
+  end
 
   // Barrel amounts and lane split
   assign wrap_amount = amount - z[SHIFT_W-1:0];

@@ -6,7 +6,7 @@ module cbp_vn_bank
   import cbp_pkg::*;
 #(
     parameter bit RELAY = 1'b1,
-    localparam int unsigned GROUP = 8,
+    localparam int unsigned GROUP = (ZMAX < 8) ? ZMAX : 8,
     localparam int unsigned GROUP_SHARE_W = PRIOR_W + $clog2(GROUP),
     localparam int unsigned BANK_SHARE_W = PRIOR_W + $clog2(ZMAX)
 ) (
@@ -53,7 +53,7 @@ module cbp_vn_bank
     output logic signed [BANK_SHARE_W-1:0] share
 );
 
-  localparam int unsigned GROUPS = ZMAX / GROUP;
+  localparam int unsigned GROUPS = (ZMAX + GROUP - 1) / GROUP;
 
   typedef logic [ZMAX-1:0][POST_W-1:0] lanes_t;
 
@@ -212,8 +212,10 @@ module cbp_vn_bank
     for (int group = 0; group < GROUPS; group++) begin
       group_share[group] = '0;
       for (int lane = 0; lane < GROUP; lane++) begin
-        group_share[group] += b_post[group*GROUP+lane][POST_W-1] ?
-            GROUP_SHARE_W'($signed(b_prior[group*GROUP+lane])) : '0;
+        if (group * GROUP + lane < ZMAX) begin
+          group_share[group] += b_post[group*GROUP+lane][POST_W-1] ?
+              GROUP_SHARE_W'($signed(b_prior[group*GROUP+lane])) : '0;
+        end
       end
     end
     bank_share = '0;
