@@ -1,9 +1,16 @@
 # Gate-level simulation of the synthesized cbp_top at a reduced lane count, in Icarus Verilog
 
-GATE_WORK := $(CURDIR)/build/gate
-GATE_LANES := 8
+GATE_LANES := 2
+# The flow does not notice a changed define, so every lane count gets its own folder
+GATE_WORK := $(CURDIR)/build/gate/lanes$(GATE_LANES)
 GATE_RESULTS := $(GATE_WORK)/results/asap7/cbp/base
+GATE_NETLIST := $(GATE_RESULTS)/1_2_yosys.v
+GATE_STAT := $(GATE_WORK)/reports/asap7/cbp/base/synth_stat.txt
 GATE_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELL_MODELS := $(addprefix $(GATE_CELLS)/asap7sc7p5t_,AO_RVT_TT_201020.v \
+  INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v SEQ_RVT_TT_220101.v SIMPLE_RVT_TT_201020.v) \
+  $(GATE_CELLS)/empty.v
+GATE_MACRO_MODELS := syn/models/fakeregfile_32x46.sv syn/models/fakeregfile_64x64.sv
 GATE_FLOW = $(MAKE) -C $(GATE_WORK) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(GATE_WORK) \
   VERILOG_DEFINES="-D CBP_LANES=$(GATE_LANES)" \
@@ -17,11 +24,18 @@ gate-synth: synth-check-flow
 
 gate: gate-synth
 	python3 dv/gate/gate_case.py --lanes $(GATE_LANES) --out $(GATE_WORK)/case
+	@for file in $(GATE_NETLIST) $(GATE_STAT) $(GATE_CELL_MODELS) $(GATE_MACRO_MODELS); do \
+	  test -f $$file || { echo "gate: $$file missing" >&2; exit 1; }; \
+	done
+	@awk '/^ *[0-9]+ +[^ ]+ +cells$$/ { cells = $$1 } END { if (cells == "") exit 1; \
+	  print "gate: $(GATE_LANES) lanes, " cells " cells in the netlist" }' $(GATE_STAT) || \
+	  { echo "gate: no cell count in $(GATE_STAT)" >&2; exit 1; }
 	iverilog -g2012 -o $(GATE_WORK)/sim -s tb_gate -DCBP_LANES=$(GATE_LANES) \
-	  rtl/common/cbp_pkg.sv dv/gate/tb_gate.sv $(GATE_RESULTS)/1_2_yosys.v \
-	  $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v \
-	  syn/models/fakeregfile_32x46.sv syn/models/fakeregfile_64x64.sv
-	cd $(GATE_WORK)/case && vvp -n $(GATE_WORK)/sim | tee $(GATE_WORK)/sim.log
+	  rtl/common/cbp_pkg.sv dv/gate/tb_gate.sv $(GATE_NETLIST) $(GATE_CELL_MODELS) \
+	  $(GATE_MACRO_MODELS)
+	rm -f $(GATE_WORK)/sim.log
+	cd $(GATE_WORK)/case && vvp -n $(GATE_WORK)/sim > $(GATE_WORK)/sim.log; \
+	  status=$$?; cat $(GATE_WORK)/sim.log; exit $$status
 	grep -q "^tb_gate: PASS" $(GATE_WORK)/sim.log
 
 # The same testbench on the RTL at the same lane count, in Verilator, as a reference for the netlist
@@ -29,5 +43,7 @@ gate-rtl:
 	python3 dv/gate/gate_case.py --lanes $(GATE_LANES) --out $(GATE_WORK)/rtl/case
 	verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style +define+CBP_LANES=$(GATE_LANES) \
 	  -f rtl/cbp.f dv/gate/tb_gate.sv --top-module tb_gate -Mdir $(GATE_WORK)/rtl/obj -o sim -j 2
-	cd $(GATE_WORK)/rtl/case && $(GATE_WORK)/rtl/obj/sim | tee $(GATE_WORK)/rtl/sim.log
+	rm -f $(GATE_WORK)/rtl/sim.log
+	cd $(GATE_WORK)/rtl/case && $(GATE_WORK)/rtl/obj/sim > $(GATE_WORK)/rtl/sim.log; \
+	  status=$$?; cat $(GATE_WORK)/rtl/sim.log; exit $$status
 	grep -q "^tb_gate: PASS" $(GATE_WORK)/rtl/sim.log

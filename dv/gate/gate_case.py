@@ -8,22 +8,22 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT))
 
-from dv.model import cases  # noqa: E402
+from dv.model import cases, codes  # noqa: E402
 
-# gb_three_beat has Z = 8, so it fits a build of 8 or more lanes
+CODE = "gb_z2"
 DEFINITION = {
     "seed": 7,
-    "slots": [{"slot": 0, "code": "gb_three_beat", "prior": {"low": 4, "high": 20}}],
+    "slots": [{"slot": 0, "code": CODE, "prior": {"low": 4, "high": 20}}],
     "traffic": {"check_bound": 1},
     "syndromes": [
         {"type": "zero", "slot": 0, "count": 1},
         {"type": "random", "slot": 0, "p": 0.04, "count": 3},
     ],
 }
-CODE_Z = 8
 
 OPCODES = {"write": 1, "read": 2, "load": 3, "wait_load": 4, "start": 5, "wait_done": 6}
 COLUMNS = 24
+EXPORT_BEATS = 216
 STATUS_USER = 1 << 16
 
 
@@ -80,20 +80,33 @@ def expected_lines(folder):
     return lines
 
 
+def export_lines(folder):
+    lines = []
+    for text in (folder / "export.txt").read_text().splitlines():
+        words = [int(w, 16) for w in text.split()]
+        seq, beats = words[0], words[1:]
+        if len(beats) != EXPORT_BEATS:
+            sys.exit(f"gate_case: export.txt line for {seq:x} has {len(beats)} beats")
+        for index, beat in enumerate(beats):
+            lines.append(f"{beat:x} {seq:x} {int(index == EXPORT_BEATS - 1)}")
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--lanes", type=int, required=True)
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
-    if CODE_Z > args.lanes:
-        sys.exit(f"gate_case: the code needs {CODE_Z} lanes, the build has {args.lanes}")
+    code_z = codes.get_code(CODE)[0].z
+    if code_z > args.lanes:
+        sys.exit(f"gate_case: {CODE} needs {code_z} lanes, the build has {args.lanes}")
     folder = Path(args.out)
     summary = cases.write_case(folder, DEFINITION, "default")
     (folder / "gate_host.txt").write_text("\n".join(host_lines(folder, args.lanes)) + "\n")
     (folder / "gate_syndromes.txt").write_text("\n".join(syndrome_lines(folder)) + "\n")
     expected = expected_lines(folder)
     (folder / "gate_expected.txt").write_text("\n".join(expected) + "\n")
-    (folder / "gate_counts.txt").write_text(f"{len(expected)}\n")
+    (folder / "gate_export.txt").write_text("".join(f"{line}\n" for line in export_lines(folder)))
     print(summary, end="")
 
 

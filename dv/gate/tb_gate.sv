@@ -3,11 +3,12 @@
 
 module tb_gate;
 
-  localparam int unsigned MAX_CYCLES = 200000;
+  localparam int unsigned MAX_CYCLES = 10000;
   localparam int unsigned RESET_CYCLES = 8;
   localparam int unsigned STATUS_LOADING = 1;
   localparam int unsigned LAST_REGISTER = 'h64;
   localparam int unsigned MAX_BEATS = 4096;
+  localparam int unsigned MAX_EXPORT_BEATS = 1024;
 
   logic clk;
   logic rst_n;
@@ -120,32 +121,36 @@ module tb_gate;
     rst_n = 1'b1;
   end
 
+  int max_cycles = MAX_CYCLES;
+
+  initial void'($value$plusargs("max_cycles=%d", max_cycles));
+
   always @(posedge clk) begin
-    if (cycle > MAX_CYCLES) begin
+    if (cycle > max_cycles) begin
       $display("tb_gate: FAIL time-out after %0d cycles, %0d errors in %0d checks", cycle, errors,
                checks);
       $finish;
     end
   end
 
-  // Control outputs known from the last reset cycle on
-  logic out_of_reset = 1'b0;
+  // Icarus 13 returns 1 from $isunknown on some concatenations of known bits, so we test the
+  // reduction XOR instead, which is X exactly when some bit is X or Z.
+  function automatic bit known(input logic [255:0] value);
+    return (^value) !== 1'bx;
+  endfunction
 
+  // Control outputs known from the last reset cycle on
   always @(negedge clk) begin
-    if (rst_n) out_of_reset <= 1'b1;
     if (rst_n || cycle >= RESET_CYCLES - 1) begin
-      check(!$isunknown(
-            {s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid, irq}),
-            "AXI4-Lite valid, ready or irq unknown");
-      check(!$isunknown({s_cfg_tready, s_syn_tready}), "stream ready unknown");
-      check(!$isunknown({m_cor_tvalid, m_cor_tlast, m_post_tvalid, m_post_tlast}),
+      check(known({s_axil_awready, s_axil_wready, s_axil_bvalid, s_axil_arready, s_axil_rvalid, irq}
+            ), "AXI4-Lite valid, ready or irq unknown");
+      check(known({s_cfg_tready, s_syn_tready}), "stream ready unknown");
+      check(known({m_cor_tvalid, m_cor_tlast, m_post_tvalid, m_post_tlast}),
             "stream valid or last unknown");
-      if (s_axil_bvalid === 1'b1) check(!$isunknown(s_axil_bresp), "bresp unknown");
-      if (s_axil_rvalid === 1'b1) check(!$isunknown({s_axil_rdata, s_axil_rresp}), "rdata unknown");
-      if (m_cor_tvalid === 1'b1)
-        check(!$isunknown({m_cor_tdata, m_cor_tuser}), "correction unknown");
-      if (m_post_tvalid === 1'b1)
-        check(!$isunknown({m_post_tdata, m_post_tuser}), "export unknown");
+      if (s_axil_bvalid === 1'b1) check(known(s_axil_bresp), "bresp unknown");
+      if (s_axil_rvalid === 1'b1) check(known({s_axil_rdata, s_axil_rresp}), "rdata unknown");
+      if (m_cor_tvalid === 1'b1) check(known({m_cor_tdata, m_cor_tuser}), "correction unknown");
+      if (m_post_tvalid === 1'b1) check(known({m_post_tdata, m_post_tuser}), "export unknown");
     end
   end
 
@@ -193,7 +198,14 @@ module tb_gate;
 
   task automatic load_image(input int slot, input int beats);
     string name;
+    int file;
     name = $sformatf("slot%0d.txt", slot);
+    file = $fopen(name, "r");
+    if (file == 0) begin
+      $display("tb_gate: FAIL %s missing", name);
+      $finish;
+    end
+    $fclose(file);
     $readmemh(name, image, 0, beats - 1);
     check(beats > 0 && beats <= 1024, $sformatf("image %s has %0d beats", name, beats));
     for (int n = 0; n < beats; n++) begin
@@ -274,6 +286,65 @@ module tb_gate;
     $fclose(file);
   end
 
+  // Export stream against the model
+  logic [63:0] export_data[MAX_EXPORT_BEATS];
+  logic [15:0] export_user[MAX_EXPORT_BEATS];
+  logic export_last[MAX_EXPORT_BEATS];
+  int expected_exports = 0;
+  int received_exports = 0;
+
+  initial begin
+    int file;
+    logic [63:0] data;
+    logic [15:0] user;
+    int last;
+    file = $fopen("gate_export.txt", "r");
+    if (file == 0) begin
+      $display("tb_gate: FAIL gate_export.txt missing");
+      $finish;
+    end
+    while ($fscanf(
+        file, "%h %h %h\n", data, user, last
+    ) == 3) begin
+      if (expected_exports < MAX_EXPORT_BEATS) begin
+        export_data[expected_exports] = data;
+        export_user[expected_exports] = user;
+        export_last[expected_exports] = last[0];
+      end
+      expected_exports++;
+    end
+    $fclose(file);
+    if (expected_exports > MAX_EXPORT_BEATS) begin
+      $display("tb_gate: FAIL %0d export beats, at most %0d fit", expected_exports,
+               MAX_EXPORT_BEATS);
+      $finish;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && m_post_tvalid === 1'b1) begin
+      if (received_exports >= expected_exports) begin
+        check(0, $sformatf("export beat %0d not expected", received_exports));
+      end else begin
+        check(m_post_tdata === export_data[received_exports], $sformatf(
+              "export beat %0d: tdata %h, expected %h",
+              received_exports,
+              m_post_tdata,
+              export_data[received_exports]
+              ));
+        check(m_post_tuser === export_user[received_exports], $sformatf(
+              "export beat %0d: tuser %h, expected %h",
+              received_exports,
+              m_post_tuser,
+              export_user[received_exports]
+              ));
+        check(m_post_tlast === export_last[received_exports], $sformatf(
+              "export beat %0d: tlast %b", received_exports, m_post_tlast));
+      end
+      received_exports <= received_exports + 1;
+    end
+  end
+
   assign m_cor_tready  = 1'b1;
   assign m_post_tready = 1'b1;
 
@@ -330,7 +401,7 @@ module tb_gate;
     // Every register known after reset
     for (int address = 0; address <= LAST_REGISTER; address += 4) begin
       axil_read(8'(address), data);
-      check(!$isunknown(data), $sformatf("register %02h reads %h after reset", address, data));
+      check(known(data), $sformatf("register %02h reads %h after reset", address, data));
     end
 
     file = $fopen("gate_host.txt", "r");
@@ -353,7 +424,7 @@ module tb_gate;
           do axil_read(8'h0C, data); while (data[STATUS_LOADING] !== 1'b0);
         end
         5: traffic_start = 1;
-        6: wait (received_beats == expected_beats);
+        6: wait (received_beats == expected_beats && received_exports == expected_exports);
         default: check(0, $sformatf("gate_host.txt: unknown command %0d", op));
       endcase
     end
@@ -363,8 +434,16 @@ module tb_gate;
     check(expected_beats > 0, "no correction expected");
     check(received_beats == expected_beats, $sformatf(
           "%0d correction beats, expected %0d", received_beats, expected_beats));
+    check(received_exports == expected_exports, $sformatf(
+          "%0d export beats, expected %0d", received_exports, expected_exports));
     if (errors == 0)
-      $display("tb_gate: PASS %0d checks, %0d correction beats", checks, received_beats);
+      $display(
+          "tb_gate: PASS %0d checks, %0d correction beats, %0d export beats, %0d cycles",
+          checks,
+          received_beats,
+          received_exports,
+          cycle
+      );
     else $display("tb_gate: FAIL %0d errors in %0d checks", errors, checks);
     $finish;
   end

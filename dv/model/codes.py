@@ -178,6 +178,12 @@ def gb_three_beat():
     return CssCode("gb_three_beat", hx, hz)
 
 
+def gb_z2():
+    """gb_three_beat's blocks at Z = 2, for builds of two lanes."""
+    hx, hz = two_block(4, 2, [(0, 0), (1, 1), (2, 1), (3, 1)], [(0, 1), (2, 0)])
+    return CssCode("gb_z2", hx, hz)
+
+
 def lp_z17():
     a = [(0, 0, 0), (0, 1, 0), (0, 2, 0), (1, 0, 0), (1, 1, 3), (1, 2, 11)]
     b = [(0, 0, 0), (0, 1, 5), (0, 2, 0), (1, 0, 7), (1, 1, 0), (1, 2, 2)]
@@ -214,6 +220,7 @@ CSS_CODES = {
     "gb_small": gb_small,
     "gb_z63": gb_z63,
     "gb_three_beat": gb_three_beat,
+    "gb_z2": gb_z2,
     "lp_z17": lp_z17,
 }
 

@@ -68,7 +68,7 @@ def test_smallest_code_wins(small_table):
 
 
 def test_css_codes_commute_and_have_logicals():
-    for name in ["gb_small", "gb_z63", "gb_three_beat", "lp_z17"]:
+    for name in ["gb_small", "gb_z63", "gb_three_beat", "gb_z2", "lp_z17"]:
         css = codes.CSS_CODES[name]().analyse(logicals=True)
         assert css.k > 0
         hx, hz = css.hx.matrix(), css.hz.matrix()
