@@ -10,7 +10,8 @@ SLANG_PARAMS_minimal := -G RELAY=0 -G POSTERIOR_EXPORT=0
 
 RTL_FILES := -f rtl/cbp.f -f rtl/cbp_chk.f
 
-.PHONY: all lint lint-lanes test elab clean accuracy $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint lint-lanes test elab clean accuracy $(addprefix lint-,$(BUILDS)) \
+  $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
 
