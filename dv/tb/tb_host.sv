@@ -54,10 +54,16 @@ module tb_host
     s_cfg_tlast    = 1'b0;
   end
 
+  // Cycles from the start of the last write to its handshakes and to its response
+  longint write_taken = -1;
+  longint write_response = -1;
+
   task automatic axil_write(input logic [AXIL_ADDR_W-1:0] addr, input logic [AXIL_DATA_W-1:0] data,
                             input logic [1:0] expected = RESP_OKAY);
     bit address_done;
     bit data_done;
+    longint start;
+    start = tb_pkg::cycle;
     s_axil_awvalid = 1'b1;
     s_axil_awaddr = addr;
     s_axil_wvalid = 1'b1;
@@ -73,9 +79,11 @@ module tb_host
       if (address_done) s_axil_awvalid = 1'b0;
       if (data_done) s_axil_wvalid = 1'b0;
     end
+    write_taken   = tb_pkg::cycle - 1 - start;
 
     s_axil_bready = 1'b1;
     do @(posedge clk); while (!s_axil_bvalid);
+    write_response = tb_pkg::cycle - start;
     tb_pkg::check(s_axil_bresp == expected, $sformatf(
                   "write %02h: response %0d, expected %0d", addr, s_axil_bresp, expected));
     @(negedge clk);
@@ -222,11 +230,14 @@ module tb_host
   endtask
 
   // Sends the first beats of an image, keeps the next one on the bus into a reset and drops
-  // the rest of the image. With every beat sent the reset lands while the checks finish.
-  task automatic load_reset(input string file, input int beats, input int length);
+  // the rest of the image. With every beat sent the reset lands while the checks finish. A
+  // carried image instead keeps that beat on the bus through the reset and sends the rest
+  // from the first cycle after it.
+  task automatic load_reset(input string file, input int beats, input int length,
+                            input bit carry = 1'b0);
     tb_pkg::text_file image;
     image = new({tb_pkg::tc.folder, "/", file});
-    if (!image.found || beats < 1 || beats > image.lines.size()) begin
+    if (!image.found || beats < 1 || beats + int'(carry) > image.lines.size()) begin
       tb_pkg::fail($sformatf(
                    "load_reset: %s is missing or shorter than %0d beats", image.path, beats));
       return;
@@ -242,10 +253,96 @@ module tb_host
     s_cfg_tlast  = beats == image.lines.size() - 1;
     if (s_cfg_tvalid) s_cfg_tdata = tb_pkg::hex_value(image.lines[beats][0]);
     tb_pkg::reset_request = length;
+    if (carry) begin
+      for (int n = beats; n < image.lines.size(); n++) begin
+        s_cfg_tvalid = 1'b1;
+        s_cfg_tdata  = tb_pkg::hex_value(image.lines[n][0]);
+        s_cfg_tlast  = n == image.lines.size() - 1;
+        do @(posedge clk); while (!(s_cfg_tready && rst_n));
+        @(negedge clk);
+      end
+      s_cfg_tvalid = 1'b0;
+      s_cfg_tlast  = 1'b0;
+      return;
+    end
     @(negedge clk);
     s_cfg_tvalid = 1'b0;
     s_cfg_tlast  = 1'b0;
     wait (tb_pkg::reset_request == 0);
+  endtask
+
+  // A bank swap write with rst_n low from the cycle its response would become valid, moved by
+  // offset, and the first beat of an image offered in the first reset cycle. The design
+  // decides when a response comes, so a write of 0 to CONTROL, which does nothing, measures
+  // it first on the same idle port.
+  task automatic reset_swap(input string file, input int offset, input int length);
+    tb_pkg::text_file image;
+    longint start;
+    longint target;
+    longint taken;
+    longint response;
+    bit address_done;
+    bit data_done;
+    bit image_used;
+    image_used = file != "-";
+    if (image_used) begin
+      image = new({tb_pkg::tc.folder, "/", file});
+      if (!image.found || image.lines.size() == 0) begin
+        tb_pkg::fail($sformatf("missing or empty image %s", image.path));
+        return;
+      end
+    end
+
+    axil_write(REG_CONTROL, '0);
+    start  = tb_pkg::cycle;
+    target = start + write_response + longint'(offset);
+    if (target < start) begin
+      tb_pkg::fail($sformatf("reset_swap: offset %0d comes before the write", offset));
+      return;
+    end
+
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr = REG_CONTROL;
+    s_axil_wvalid = 1'b1;
+    s_axil_wdata = AXIL_DATA_W'(1);
+    s_axil_wstrb = '1;
+    address_done = 0;
+    data_done = 0;
+    taken = -1;
+    response = -1;
+    while (tb_pkg::cycle < target) begin
+      @(posedge clk);
+      if (s_axil_bvalid && response < 0) response = tb_pkg::cycle - start;
+      if (s_axil_awvalid && s_axil_awready) address_done = 1;
+      if (s_axil_wvalid && s_axil_wready) data_done = 1;
+      if (address_done && data_done && taken < 0) taken = tb_pkg::cycle - start;
+      @(negedge clk);
+      if (address_done) s_axil_awvalid = 1'b0;
+      if (data_done) s_axil_wvalid = 1'b0;
+      s_axil_bready = address_done && data_done;
+    end
+    tb_pkg::check(
+        taken < 0 || taken == write_taken, $sformatf(
+        "reset_swap: write taken after %0d cycles, the probe write after %0d", taken, write_taken));
+    tb_pkg::check(offset > 0 ? response == write_response : response < 0, $sformatf(
+                  "reset_swap: response after %0d cycles, the probe's after %0d, offset %0d",
+                  response,
+                  write_response,
+                  offset
+                  ));
+
+    if (image_used) begin
+      s_cfg_tvalid = 1'b1;
+      s_cfg_tdata  = tb_pkg::hex_value(image.lines[0][0]);
+      s_cfg_tlast  = image.lines.size() == 1;
+    end
+    tb_pkg::reset_request = length;
+    wait (tb_pkg::reset_request == 0);
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid = 1'b0;
+    s_axil_bready = 1'b0;
+    s_cfg_tvalid = 1'b0;
+    s_cfg_tlast = 1'b0;
   endtask
 
   // A write, a read and the first beat of an image in the same cycle. Made right after a
@@ -349,6 +446,11 @@ module tb_host
       end
       "load_reset":
       load_reset(tokens[1], tb_pkg::dec_value(tokens[2]), tb_pkg::dec_value(tokens[3]));
+      "load_carry":
+      load_reset(tokens[1], tb_pkg::dec_value(tokens[2]), tb_pkg::dec_value(tokens[3]), 1'b1);
+      "reset_swap":
+      reset_swap(tokens[1], tb_pkg::dec_value(tokens[2]), tb_pkg::dec_value(tokens[3]));
+      "carry": tb_pkg::carry_packet[int'(tb_pkg::hex_value(tokens[1]))] = 1;
       "access": access_all(tokens, line);
       "reset_half": begin
         reset_half(tokens[1], AXIL_DATA_W'(tb_pkg::hex_value(tokens[2])), tb_pkg::dec_value(
@@ -369,7 +471,8 @@ module tb_host
       "read": return 3;
       "load", "idle", "reset", "read_err": return 1;
       "reset_at": return 2;
-      "load_reset": return 3;
+      "load_reset", "load_carry", "reset_swap": return 3;
+      "carry": return 1;
       "access": return 6;
       "reset_pending": return 4;
       "reset_half": return 3;

@@ -460,6 +460,9 @@ package tb_pkg;
   longint release_origin = 0;
   // verilator lint_on PROCASSINIT
 
+  // Packets that the readout controller keeps sending across a reset, by sequence number
+  bit carry_packet[int unsigned];
+
   // A sequence number belongs to a batch of syndromes.txt that has been started
   function automatic bit seq_started(input int unsigned seq);
     foreach (tc.syndromes[n]) begin

@@ -53,7 +53,7 @@ module tb_readout
   endfunction
 
   // Driver, one batch of syndromes.txt per start command. A reset ends the batch: the packet
-  // being sent and the later packets of the batch are dropped.
+  // being sent, unless it is carried, and the later packets of the batch are dropped.
   initial begin
     tb_pkg::syndrome_item item;
     longint next_cycle;
@@ -61,6 +61,7 @@ module tb_readout
     int batch;
     int batch_resets;
     bit released;
+    bit carried;
     longint release_cycle;
     batch = 0;
     wait (tb_pkg::tc != null);
@@ -77,6 +78,7 @@ module tb_readout
         end
         if (tb_pkg::resets != batch_resets) continue;
         user = {item.slot, item.seq[SEQ_W-1:0]};
+        carried = tb_pkg::carry_packet.exists(item.seq);
         for (int b = 0; b < item.beats; b++) begin
           released = 0;
           if (tb_pkg::park_beat.exists(item.seq) && tb_pkg::park_beat[item.seq] == b) begin
@@ -89,11 +91,17 @@ module tb_readout
           s_syn_tlast  = b == item.beats - 1;
           s_syn_tuser  = user;
           if (item.change >= 0 && b >= item.change) s_syn_tuser[0] = ~user[0];
-          do @(posedge clk); while (!s_syn_tready && rst_n);
+          // A carried packet keeps its beat on the bus through a reset and goes on with the
+          // rest of the packet from the first cycle after it
+          if (carried) begin
+            do @(posedge clk); while (!(s_syn_tready && rst_n));
+          end else begin
+            do @(posedge clk); while (!s_syn_tready && rst_n);
+          end
           if (released) check_release(item.seq, b, release_cycle);
           next_cycle = tb_pkg::cycle + 1;
           @(negedge clk);
-          if (tb_pkg::resets != batch_resets) break;
+          if (tb_pkg::resets != batch_resets && !carried) break;
         end
         s_syn_tvalid = 1'b0;
         s_syn_tlast  = 1'b0;
