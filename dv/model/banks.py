@@ -327,10 +327,9 @@ class SwapSystem(cm.System):
             h = int(max(out.handoff, egress_free))
             out.handoff = h
             h_prev = h
-            if tag == 0 and not zero:
-                self.refs.append([bank, a, h])
-            else:
-                self.refs.append([bank, a, d0 + 1])
+            # an all-zero or rejected syndrome refers to its bank until its correction is
+            # handed over, which waits for the egress like any other
+            self.refs.append([bank, a, h])
             self.packet_times.append((a, d0, h))
             offer = h + 1
             for beat in range(cm.COR_BEATS):
