@@ -10,6 +10,7 @@ from .cases import (BANK, ID_VALUE, REG, SETTING_REGS, Host, build_slot_table, c
 
 IRQ_ENABLE = 0x14
 LOAD_DONE = 1 << 8
+ERROR_TABLE = 1 << 1
 ERROR_TAG = 1 << 2
 STATUS_VALID = 8
 ACCESS_IRQ = 0x3F
@@ -191,6 +192,10 @@ class StepCase:
         system = self.system(self.bank_tables, BANK, self.settings)
         outcomes = system.run(packets)
         self.batch_outcomes.append(outcomes)
+        carried = None
+        if reset is not None and reset.get("carry", False):
+            carried = packets[reset["packet"]]
+            self.host.cmd(f"carry {carried.seq:x}")
         self.host.cmd("start")
         self.during(batch.get("during", []))
         if reset is None or reset.get("after") == "done":
@@ -210,8 +215,26 @@ class StepCase:
         self.host.cmd(f"reset_at {cut} {reset.get('cycles', 2)}")
         self.expected += self.cut_at(outcomes, cut)
         self.add_batch(packets, outcomes)
-        self.after_reset(reset)
+        tail = None
+        if carried is not None:
+            tail = self.tail_of(carried, reset, cut + reset.get("cycles", 2))
+        self.after_reset(reset, tail)
         return outcomes
+
+    @staticmethod
+    def tail_of(pkt, spec, first):
+        """The rest of a packet cut by a reset, sent from cycle first. The design sees it as
+        a packet of its own, whose first beat is the one on the bus during the reset."""
+        if pkt.change != -1:
+            raise ValueError("a carried packet keeps its tuser")
+        if "beat" in spec:
+            start = spec["beat"]
+        elif "held" in spec:
+            start = 0
+        else:
+            raise ValueError("a carried packet is cut at one of its beats or while it is held")
+        rows = [pkt.rows[b] if b < 12 else 0 for b in range(start, start + 12)]
+        return cm.Packet(pkt.seq, pkt.slot, first, pkt.beats - start, -1, rows)
 
     def during(self, operations):
         """Host commands made while the batch runs. The model leaves them out, so they must not
@@ -230,36 +253,51 @@ class StepCase:
 
     # after a reset
 
-    def after_reset(self, spec):
+    def after_reset(self, spec, tail=None, changed=None):
         self.ready = False
         self.settings = cm.Settings()
         self.prev_seq = None
         self.counted = []
         values = dict(RESET_VALUES)
         values["CAPABILITY"] = capability(self.relay, self.export)
+        values.update(changed or {})
         self.loaded = ()
         if spec.get("access", False):
             self.loaded = (min(self.slot_tables),)
-            values.update(self.access(self.loaded[0]))
+            values.update(self.access(self.loaded[0], tail))
+        elif tail is not None:
+            raise ValueError("a carried packet needs the access after its reset")
         for name, value in values.items():
             self.read(name, value)
         self.host.cmd(f"irq {int(values['ERROR'] & values['IRQ_ENABLE'] != 0)}")
 
-    def access(self, slot):
+    def access(self, slot, tail=None):
         """A write, a read, the first image beat and a syndrome beat in the first cycle.
 
-        The syndrome finds no valid slot and is rejected. Returns the registers it changes.
+        The syndrome finds no valid slot and is rejected. With tail, the syndrome is the rest
+        of a packet that the readout controller carries across the reset. Returns the
+        registers it changes.
         """
-        packets = self.draw([{"type": "random", "slot": 0, "p": 0.01}])
-        outcomes = self.system({}, 0, self.settings).run(packets)
-        self.host.cmd("start")
+        if tail is None:
+            packets = self.draw([{"type": "random", "slot": 0, "p": 0.01}])
+            outcomes = self.system({}, 0, self.settings).run(packets)
+            self.host.cmd("start")
+        else:
+            # the readout controller is still sending the carried tail, which is the
+            # syndrome of the access
+            outcomes = self.system({}, 0, self.settings).run([tail])
         self.host.cmd(f"access {IRQ_ENABLE:02x} {ACCESS_IRQ:x} {IRQ_ENABLE:02x} 0 ffffffff "
                       f"slot{slot}.txt")
         self.host.cmd("wait_load")
         self.host.cmd("wait_done")
         self.expected += outcomes
         self.counted += outcomes
-        self.add_batch(packets, outcomes)
+        if tail is None:
+            self.add_batch(packets, outcomes)
+        else:
+            self.traced += outcomes
+            self.d0_lines += [f"{o.seq:x} {o.d0}" for o in outcomes]
+            self.prev_seq = cm.first_beat_seq(tail)
         (out,) = outcomes
         if not out.rejected & cm.TAG_SLOT_INVALID:
             raise ValueError("the syndrome after reset should find no valid slot")
@@ -281,6 +319,46 @@ class StepCase:
         if not 1 <= beats <= tables.IMAGE_BEATS:
             raise ValueError(f"load_reset needs 1 to {tables.IMAGE_BEATS} beats")
         self.host.cmd(f"load_reset slot{slot}.txt {beats} {spec.get('cycles', 2)}")
+        self.after_reset(spec)
+
+    def load_carry(self, spec):
+        """An image cut by a reset and carried on after it. The rest of the image is a
+        packet of its own, which fails FRAME and names the slot in bit 16 of its first beat."""
+        slot = spec.get("slot", min(self.slot_tables))
+        beats = spec["beats"]
+        image = tables.build_image(self.slot_tables[slot])
+        if not 1 <= beats < tables.IMAGE_BEATS:
+            raise ValueError(f"load_carry needs 1 to {tables.IMAGE_BEATS - 1} beats")
+        tail = image[beats:]
+        code = tables.check_image(tail)
+        target = (tail[0] >> 16) & 1
+        self.host.cmd(f"load_carry slot{slot}.txt {beats} {spec.get('cycles', 2)}")
+        self.host.cmd("wait_load")
+        self.notes.append(f"carried image: {len(tail)} beats into slot {target}, code {code}")
+        self.after_reset({}, changed={
+            "LOAD_RESULT": LOAD_DONE | BANK << 5 | target << 4 | code,
+            "SLOT_CODES": 0xFFFF & ~(0xF << slot_code_shift(target)) | code << slot_code_shift(target),
+            "ERROR": ERROR_TABLE if code != tables.OK else 0,
+        })
+
+    def swap_reset(self, spec):
+        """A bank swap write with a reset in the cycle it takes effect, moved by offset. With
+        image, the first beat of that image is offered in the first reset cycle."""
+        if not self.ready:
+            self.setup()
+        inactive = 1 - BANK
+        valid = sum(1 << (STATUS_VALID + 2 * BANK + s) for s in self.slot_tables)
+        if "load" in spec:
+            # a slot in the inactive bank, so that the swap would be accepted without the reset
+            slot = spec["load"]
+            self.host.cmd(f"load slot{slot}.txt")
+            self.host.cmd("wait_load")
+            self.read("LOAD_RESULT", LOAD_DONE | inactive << 5 | slot << 4 | tables.OK, 0x13F)
+            valid |= 1 << (STATUS_VALID + 2 * inactive + slot)
+        self.read("STATUS", BANK | valid, 0xF1F)
+        image = spec.get("image")
+        name = "-" if image is None else f"slot{image}.txt"
+        self.host.cmd(f"reset_swap {name} {spec.get('offset', 0)} {spec.get('cycles', 2)}")
         self.after_reset(spec)
 
     # sweep
@@ -350,6 +428,10 @@ class StepCase:
                 self.after_reset(reset)
             elif "load_reset" in step:
                 self.load_reset(step["load_reset"])
+            elif "load_carry" in step:
+                self.load_carry(step["load_carry"])
+            elif "swap_reset" in step:
+                self.swap_reset(step["swap_reset"])
             elif "sweep" in step:
                 self.sweep(step["sweep"], index)
             elif "batch" in step:
