@@ -77,6 +77,10 @@ Register port
        ``read_register.cnt_swap_refused``, ``read_register.cnt_cutoff``,
        ``read_register.cnt_iterations``
      - ``registers``; the reads of settings and counters also in every case
+   * - ``ITER_NEXT`` written as 0 is stored as 1, so every later leg runs one iteration
+       (four legs with ``ITER_FIRST`` = 3 stop after 6 iterations)
+     - none, the clamp is in the line figures of ``cbp_csr``
+     - ``iter_next_zero``
    * - unlisted and unaligned offsets get ``SLVERR`` and read data 0
      - ``cover_write_unlisted``, ``cover_read_unlisted``, ``cover_unaligned_offset``
      - ``registers``
@@ -106,6 +110,11 @@ Syndrome stream
    * - all-zero syndrome, junk in idle lanes and rows ignored
      - ``cover_stop_all_zero``
      - ``all_zero``, ``back_to_back``, ``deadline_cutoff``
+   * - sequence numbers wrapping from 0xFFFF to 0 without SEQ_GAP, a jump of half the range
+       flagged, every tag error recorded on one packet, rejection winning over all zero
+     - ``cover_seq_gap``, ``cover_tag_beat_count``, ``cover_tag_tuser_change``,
+       ``cover_tag_slot_invalid``
+     - ``seq_wrap_tags``
    * - one queued syndrome, ``s_syn_tready`` low while it waits
      - ``cover_syndrome_backpressure``
      - ``back_to_back``, ``deadline_all_stall``, ``tracker_stall``
@@ -277,6 +286,12 @@ Bank swap
    * - swap while a syndrome is queued, and in the cycle of a last syndrome beat
      - ``cover_swap_with_queued_syndrome``, ``cover_swap_at_last_beat``
      - ``swap_queued``, ``swap_hold_off``, ``swap_last_beat``, ``swap_last_beat_queued``
+   * - configuration stream held off by a queued all-zero or rejected syndrome alone. The
+       decode in flight is on the active bank after a second swap, and the image's first beat
+       must wait until the queued syndrome's correction is handed to the egress, which waits
+       for the correction ahead of it
+     - ``cover_swap_with_queued_syndrome``
+     - ``swap_hold_off_zero``, ``swap_hold_off_rejected``
 
 Reset
 ~~~~~
@@ -298,6 +313,22 @@ Reset
        ``cover_first_cycle_syn``, ``cover_first_cycle_cfg``
      - every ``reset_*`` case that takes an access after its resets (``reset_idle``,
        ``reset_mid_packet``, ``reset_mid_load``, ``reset_sweep`` and others)
+   * - a bank swap write whose response would come in the first reset cycle (and one cycle
+       before or after it), with the first beat of an image offered in that cycle. The swap,
+       its refusal and the load are all lost, so every register reads its reset value and the
+       access after the reset loads into bank 1
+     - ``cover_first_cycle_cfg``
+     - ``reset_swap_write``
+   * - a syndrome packet carried across a reset by the readout controller, cut at a middle
+       beat, at its last beat, past twelve beats and while held off. The rest is a packet of
+       its own with one rejected correction, and it sets the previous sequence number
+     - ``cover_first_cycle_syn``, ``cover_tag_beat_count``, ``cover_tag_slot_invalid``
+     - ``reset_carry_packet``
+   * - an image carried across a reset, cut after its header, in the ordering and before its
+       trailer. The rest loads as an image of its own and fails FRAME in the slot named by bit
+       16 of its first beat
+     - ``cover_first_cycle_cfg``, ``load_result.frame``
+     - ``reset_carry_image``
 
 Running
 -------
