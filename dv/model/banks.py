@@ -202,6 +202,10 @@ class SwapSystem(cm.System):
             first = when
         else:
             first = (max(when[0], busy), max(when[1], busy + 1))
+        # the port may stay low until the checks of an earlier image have ended
+        checking = [load.final[1] for load in self.loads if load.final[1] >= first[0]]
+        if checking:
+            first = (first[0], max(first[1], max(checking) + 1))
         write_at = None
         if event["kind"] == "load_swap":
             # a write started when beat "beat" is due answers after park_delay cycles
