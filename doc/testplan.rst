@@ -286,12 +286,18 @@ Bank swap
    * - swap while a syndrome is queued, and in the cycle of a last syndrome beat
      - ``cover_swap_with_queued_syndrome``, ``cover_swap_at_last_beat``
      - ``swap_queued``, ``swap_hold_off``, ``swap_last_beat``, ``swap_last_beat_queued``
-   * - configuration stream held off by a queued all-zero or rejected syndrome alone. The
-       decode in flight is on the active bank after a second swap, and the image's first beat
-       must wait until the queued syndrome's correction is handed to the egress, which waits
-       for the correction ahead of it
+   * - configuration stream held off by a queued all-zero or rejected syndrome alone (a wrong
+       beat count, and a slot that is not valid in its bank). The decode in flight is on the
+       active bank after a second swap, and the image's first beat must wait until the queued
+       syndrome's correction is handed to the egress, which waits for the correction ahead of
+       it
      - ``cover_swap_with_queued_syndrome``
      - ``swap_hold_off_zero``, ``swap_hold_off_rejected``
+   * - an image offered in the cycle after the ``tlast`` of another, taken within 9 cycles of
+       that ``tlast`` while the first image's checks finish, and both slots decoding after the
+       swap
+     - ``load_result.ok``
+     - ``swap_load_back_to_back``
 
 Reset
 ~~~~~
