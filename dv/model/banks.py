@@ -89,6 +89,8 @@ class SwapSystem(cm.System):
       at + write_span;
     * swap_with: a CONTROL.SWAP write whose response releases beat "beat" of packet "packet",
       so it takes effect in the cycle that beat is accepted;
+    * clear_with: a write of "value" to ERROR whose response releases beat "beat" of packet
+      "packet", like swap_with; the flags are left to the final reads;
     * load: an image offered from cycle "at", or right after the previous command;
     * load_swap: an image with a CONTROL.SWAP write aligned to its beat "beat";
     * status_at: a STATUS read started in cycle "at".
@@ -105,7 +107,8 @@ class SwapSystem(cm.System):
         self.events = [dict(e) for e in events]
         self.park_delay = park_delay
         self.write_span = write_span
-        self.parks = {e["packet"]: e["beat"] for e in self.events if e["kind"] == "swap_with"}
+        self.parks = {e["packet"]: e["beat"] for e in self.events
+                      if e["kind"] in ("swap_with", "clear_with")}
         self.refs = []  # [bank, arrival, handoff] of bound syndromes that need the bank
         self.loads = []
         self.swaps = []  # (earliest, latest, accepted)
@@ -122,7 +125,7 @@ class SwapSystem(cm.System):
 
     def _event_time(self, event, packet_arrivals):
         kind = event["kind"]
-        if kind == "swap_with":
+        if kind in ("swap_with", "clear_with"):
             k = event["packet"]
             if k not in packet_arrivals:
                 return None
@@ -156,9 +159,10 @@ class SwapSystem(cm.System):
             lo, hi = when[0] + 1, when[1] + self.write_span
             self._swap(lo, hi)
             self.host_free = (lo + 1, hi + 1)
-        elif kind == "swap_with":
+        elif kind in ("swap_with", "clear_with"):
             w = when[0]
-            self._swap(w, w)
+            if kind == "swap_with":
+                self._swap(w, w)
             self.host_free = (w + 1, w + 1)
             self.origin = w
         elif kind in ("load", "load_swap"):

@@ -12,6 +12,8 @@ from . import tables
 CONTROL_SWAP = 1
 CONTROL_CLEAR = 2
 ERROR_SWAP_REFUSED = 1
+ERROR_TAG = 1 << 2
+ERROR_SEQ_GAP = 1 << 3
 IDLE_STATUS_MASK = 0xF1F
 
 
@@ -146,6 +148,10 @@ class Writer:
             elif "swap_with" in item:
                 packet, beat = item["swap_with"]
                 events.append({"kind": "swap_with", "packet": packet, "beat": beat})
+            elif "clear_with" in item:
+                packet, beat, value = item["clear_with"]
+                events.append({"kind": "clear_with", "packet": packet, "beat": beat,
+                               "value": value})
             elif "load" in item:
                 events.append({"kind": "load", "name": item["load"], "at": item.get("at"),
                                "image": self.images[item["load"]]})
@@ -182,7 +188,7 @@ class Writer:
     def step_traffic(self, spec):
         packets = self.draw(spec["syndromes"])
         events = self.events_of(spec.get("events", []))
-        timed = any(e["kind"] in ("swap_with", "load_swap") for e in events)
+        timed = any(e["kind"] in ("swap_with", "clear_with", "load_swap") for e in events)
         runs = [self.simulate(packets, events, delay)
                 for delay in ([1, cases.WRITE_SPAN] if timed else [1])]
         sim, outcomes = runs[0]
@@ -196,7 +202,7 @@ class Writer:
                     out.mask &= ~cm.TIMING_MASK
 
         for k, event in enumerate(sim.events):
-            if event["kind"] == "swap_with":
+            if event["kind"] in ("swap_with", "clear_with"):
                 pkt = packets[event["packet"]]
                 self.host.cmd(f"park {cm.first_beat_seq(pkt):x} {event['beat']}")
         self.host.cmd("start")
@@ -209,6 +215,8 @@ class Writer:
                 self.host.cmd(f"write {control}")
             elif kind == "swap_with":
                 self.host.cmd(f"write_release {control}")
+            elif kind == "clear_with":
+                self.host.cmd(f"write_release {cases.REG['ERROR']:02x} {event['value']:x}")
             elif kind == "load":
                 first, last = event["first"]
                 self.host.cmd(f"load_window {event['name']}.txt {first} {last}")
@@ -226,6 +234,13 @@ class Writer:
             self.host.cmd("wait_load")
             self.after_load()
         self.read_idle_state()
+        if spec.get("check_flags"):
+            # TAG and SEQ_GAP of this batch alone, the flags of earlier batches being cleared
+            flags = (int(any(o.rejected for o in outcomes)) << 2
+                     | int(any(o.seq_gap for o in outcomes)) << 3)
+            self.host.read("ERROR", flags, ERROR_TAG | ERROR_SEQ_GAP)
+            if spec.get("clear_flags"):
+                self.host.write("ERROR", ERROR_TAG | ERROR_SEQ_GAP)
 
         for out in outcomes:
             if out.table is not None:
