@@ -87,6 +87,12 @@ Register port
    * - ``ERROR`` write-1-to-clear, ``CLEAR_COUNTERS``, ``CNT_SWAP_REFUSED``
      - ``cover_swap_refused_no_slot``
      - ``registers``, ``table_checks``
+   * - ``ERROR.TAG`` cleared in the cycle of the last beat of a rejected packet (a wrong beat
+       count, and a slot that is not valid), and ``ERROR.SEQ_GAP`` cleared in the cycle of the
+       first beat of a packet with a gap. Each flag is set no earlier than that cycle, so it
+       must stay set
+     - ``cover_tag_beat_count``, ``cover_tag_slot_invalid``, ``cover_seq_gap``
+     - ``error_clear_at_set``
 
 Syndrome stream
 ~~~~~~~~~~~~~~~
