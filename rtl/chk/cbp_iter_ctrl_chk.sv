@@ -15,35 +15,38 @@ module cbp_iter_ctrl_chk
 
   typedef logic signed [CYC_W:0] cycle_t;
 
-  cycle_t                   now_q;
-  logic                     in_flight_q;
-  logic                     decoding_q;
-  cycle_t                   take_cycle_q;
-  cycle_t                   cn_due_q;
-  logic                     cn_due_open_q;
-  cycle_t                   cn_end_q;
-  logic                     cn_seen_q;
-  cycle_t      [MB_MAX-1:0] row_last_q;
-  logic        [MB_MAX-1:0] row_seen_q;
-  logic                     prev_valid_q;
-  logic                     prev_pass_q;
-  logic                     prev_last_q;
-  logic        [ AGE_W-1:0] age_q;
-  logic        [      15:0] budget_q;
-  logic                     iter_allowed_q;
+  cycle_t                    now_q;
+  logic                      in_flight_q;
+  logic                      decoding_q;
+  cycle_t                    take_cycle_q;
+  cycle_t                    cn_due_q;
+  logic                      cn_due_open_q;
+  cycle_t                    cn_end_q;
+  logic                      cn_seen_q;
+  cycle_t      [ MB_MAX-1:0] row_last_q;
+  logic        [ MB_MAX-1:0] row_seen_q;
+  logic                      prev_valid_q;
+  logic                      prev_pass_q;
+  logic                      prev_last_q;
+  logic        [  AGE_W-1:0] age_q;
+  logic        [       15:0] budget_q;
+  logic                      iter_allowed_q;
+  logic        [EPOCH_W-1:0] epoch_count_q;
 
-  logic                     cn_first;
-  logic                     vn_after_gap;
-  logic                     vn_first;
-  logic                     vn_seen_q;
-  logic                     restart_sweep;
-  cycle_t                   rows_ready_at;
-  logic                     rows_were_issued;
-  logic                     queue_needs;
-  logic signed [      18:0] own_room;
-  logic signed [      18:0] queue_room;
-  logic                     open_allowed;
-  logic                     iter_allowed;
+  logic                      cn_first;
+  logic                      vn_after_gap;
+  logic                      vn_first;
+  logic                      vn_seen_q;
+  logic                      restart_sweep;
+  cycle_t                    rows_ready_at;
+  logic                      rows_were_issued;
+  logic                      queue_needs;
+  logic signed [       18:0] own_room;
+  logic signed [       18:0] queue_room;
+  logic                      open_allowed;
+  logic                      iter_allowed;
+  logic                      start_due;
+  logic        [EPOCH_W-1:0] epoch_expected;
 
   assign cn_first = cmd.cmd.valid && (cmd.cmd.pass == PASS_CN)
       && (!prev_valid_q || prev_last_q || prev_pass_q != PASS_CN);
@@ -52,6 +55,11 @@ module cbp_iter_ctrl_chk
   assign vn_first = cmd.cmd.valid && (cmd.cmd.pass == PASS_VN) && !vn_seen_q;
   assign restart_sweep = cmd.sweep.valid && (cmd.sweep.kind == SWEEP_RESTART)
       && (cmd.sweep.word == '0);
+  assign start_due = syn.valid && !in_flight_q;
+
+  // Own epoch count. A restart shows on the bus as its first sweep word, in the cycle the new
+  // epoch is already out, so it is added to the count of that cycle.
+  assign epoch_expected = epoch_count_q + EPOCH_W'(restart_sweep);
 
   // Rows of the command on the bus, latest ready cycle
   always_comb begin
@@ -99,8 +107,10 @@ module cbp_iter_ctrl_chk
       budget_q <= '0;
       iter_allowed_q <= 1'b0;
       vn_seen_q <= 1'b0;
+      epoch_count_q <= '0;
     end else begin
       now_q <= now_q + 1'b1;
+      epoch_count_q <= epoch_expected + EPOCH_W'(syn.take || sel.stop);
       age_q <= age_inc(age_q);
       iter_allowed_q <= iter_allowed;
       prev_valid_q <= cmd.cmd.valid;
@@ -159,8 +169,10 @@ module cbp_iter_ctrl_chk
   assert property (@(posedge clk) disable iff (!rst_n) syn.take |-> syn.valid);
   one_take_per_decode :
   assert property (@(posedge clk) disable iff (!rst_n) syn.take |-> !in_flight_q);
-  take_pairs_start :
-  assert property (@(posedge clk) disable iff (!rst_n) syn.take == sel.start);
+  take_when_due :
+  assert property (@(posedge clk) disable iff (!rst_n) start_due |-> syn.take);
+  start_when_due :
+  assert property (@(posedge clk) disable iff (!rst_n) sel.start == start_due);
 
   // Epochs
   epoch_at_start :
@@ -173,7 +185,7 @@ module cbp_iter_ctrl_chk
   ));
   command_epoch :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmd.cmd.valid |-> cmd.cmd.epoch == cmd.epoch);
+      cmd.cmd.valid |-> cmd.cmd.epoch == epoch_expected);
 
   // Pass starts
   cn_start_on_time :
