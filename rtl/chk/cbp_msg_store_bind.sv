@@ -9,6 +9,7 @@ bind cbp_msg_store cbp_msg_store_chk u_msg_store_chk (
     .c2v_cmd_in(c2v.cmd),
     .read_req(read_req),
     .write_req(write_req),
+    .ram_rdata(ram_rdata),
     .v2c_cmd(v2c_cmd),
     .v2c_msg(v2c.v2c),
     .v2c_hd(v2c.hd),

@@ -11,6 +11,7 @@ module cbp_msg_store_chk
     input cbp_cmd_t                                    c2v_cmd_in,
     input logic     [  SLOTS-1:0]                      read_req,
     input logic     [  SLOTS-1:0]                      write_req,
+    input logic     [  SLOTS-1:0][ZMAX-1:0][MSG_W-1:0] ram_rdata,
     input cbp_cmd_t                                    v2c_cmd,
     input logic     [  SLOTS-1:0][ZMAX-1:0][MSG_W-1:0] v2c_msg,
     input logic     [  SLOTS-1:0][ZMAX-1:0]            v2c_hd,
@@ -36,6 +37,30 @@ module cbp_msg_store_chk
       for (int unsigned d = 2; d <= DEPTH; d++) begin
         history[d]   <= history[d-1];
         z_history[d] <= z_history[d-1];
+      end
+    end
+  end
+
+  // Own copy of the c2v banks, written from the sum output. A word counts as zero from the
+  // opening pass of a leg until a variable-node pass writes it.
+  localparam int unsigned ADDRS = 1 << ADDR_W;
+
+  logic [SLOTS-1:0][ADDRS-1:0][ZMAX-1:0][MSG_W-1:0] c2v_copy;
+  logic [SLOTS-1:0][ADDRS-1:0]                      c2v_written;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      c2v_written <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        if (issue_cmd.valid && issue_cmd.pass == PASS_CN && issue_cmd.slot[slot].valid
+            && issue_cmd.c2v_zero) begin
+          c2v_written[slot][issue_cmd.slot[slot].addr] <= 1'b0;
+        end
+        if (sum_cmd.valid && sum_cmd.slot[slot].valid) begin
+          c2v_written[slot][sum_cmd.slot[slot].addr] <= 1'b1;
+          c2v_copy[slot][sum_cmd.slot[slot].addr] <= sum_msg[slot];
+        end
       end
     end
   end
@@ -81,10 +106,12 @@ module cbp_msg_store_chk
     a_bank_one_access :
     assert property (@(posedge clk) disable iff (!rst_n) !(read_req[slot] && write_req[slot]));
 
-    a_read_only_cn :
+    // A check-node block reads back what the last current variable-node pass wrote
+    a_read_returns_last_write :
     assert property (@(posedge clk) disable iff (!rst_n)
-        read_req[slot] |-> issue_cmd.valid && (issue_cmd.pass == PASS_CN) &&
-        issue_cmd.slot[slot].valid && !issue_cmd.c2v_zero);
+        history[1].valid && (history[1].pass == PASS_CN) && history[1].slot[slot].valid &&
+        !history[1].c2v_zero |-> c2v_written[slot][history[1].slot[slot].addr] &&
+        (ram_rdata[slot] == c2v_copy[slot][history[1].slot[slot].addr]));
 
     a_write_only_current_vn :
     assert property (@(posedge clk) disable iff (!rst_n)
