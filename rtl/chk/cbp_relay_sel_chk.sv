@@ -15,6 +15,10 @@ module cbp_relay_sel_chk
   logic       stopped_q;
   logic [3:0] since_stop_q;
   logic       direct_q;
+  logic       result_owed_q;
+  logic       result_moves;
+
+  assign result_moves = result.valid && result.ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -22,9 +26,14 @@ module cbp_relay_sel_chk
       stopped_q <= 1'b0;
       since_stop_q <= '0;
       direct_q <= 1'b0;
+      result_owed_q <= 1'b0;
     end else begin
+      if (result_moves) begin
+        result_owed_q <= 1'b0;
+      end
       if (sel.start) begin
         busy_q <= 1'b1;
+        result_owed_q <= 1'b1;
         direct_q <= sel.direct;
         stopped_q <= 1'b0;
       end
@@ -49,9 +58,14 @@ module cbp_relay_sel_chk
   handoff_after_stop :
   assert property (@(posedge clk) disable iff (!rst_n)
       sel.handoff |-> busy_q && (direct_q || stopped_q && since_stop_q >= 4'(D_FIN - L_CHK)));
-  handoff_is_handshake :
+
+  // Each decode hands exactly one result to the egress
+  handoff_moves_result :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sel.handoff == (result.valid && result.ready));
+      sel.handoff |-> result_owed_q ##1 !result_owed_q);
+  result_leaves_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_moves |-> result_owed_q ##1 !result.valid);
 
   // Result timing and hold
   direct_result_next :
