@@ -176,6 +176,42 @@ package cbp_pkg;
   localparam int unsigned IMG_TRAILER = 988;
   localparam int unsigned IMG_BEATS = 989;
 
+  // Header, beat 0 of the image
+  typedef struct packed {
+    logic [19:0]       reserved;
+    logic [BEAT_W-1:0] beats;
+    logic [NNZ_W-1:0]  nnz;
+    logic [COL_W-1:0]  nb;
+    logic [ROW_W-1:0]  mb;
+    logic [Z_W-1:0]    z;
+    logic              slot;
+    logic [15:0]       magic;
+  } cbp_img_header_t;
+
+  // Column map, one byte per column
+  typedef struct packed {
+    logic [2:0]        unused;
+    logic [WORD_W-1:0] word;
+    logic [BANK_W-1:0] bank;
+  } cbp_img_place_t;
+
+  // Ordering entry, four per beat
+  typedef struct packed {
+    logic               pad;
+    logic [ROW_W-1:0]   row;
+    logic [COL_W-1:0]   col;
+    logic [SHIFT_W-1:0] shift;
+  } cbp_img_entry_t;
+
+  // Trailer, the last beat of the image
+  typedef struct packed {
+    logic [31:0] reserved;
+    logic [31:0] crc;
+  } cbp_img_trailer_t;
+
+  localparam int unsigned IMG_PLACES_PER_BEAT = AXIS_W / $bits(cbp_img_place_t);
+  localparam int unsigned IMG_ENTRIES_PER_BEAT = AXIS_W / $bits(cbp_img_entry_t);
+
   // Status beat fields
   localparam int unsigned ST_SEQ_LSB = 0;
   localparam int unsigned ST_SLOT = 16;

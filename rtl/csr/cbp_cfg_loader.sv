@@ -48,9 +48,7 @@ module cbp_cfg_loader
 );
 
   localparam int unsigned IDX_W = 10;
-  localparam int unsigned ENTRY_BITS = 16;
   localparam int unsigned WEIGHT_BITS = 3;
-  localparam int unsigned ENTRIES_PER_CFG_BEAT = AXIS_W / ENTRY_BITS;
   localparam int unsigned PRIOR_SUBS = IMG_LANES * PRIOR_W / AXIS_W;
   localparam int unsigned STR_SUBS = IMG_LANES * STR_W / AXIS_W;
   localparam logic [IDX_W-1:0] IDX_PAST = IDX_W'(IMG_BEATS);
@@ -66,12 +64,17 @@ module cbp_cfg_loader
   logic [1:0] finish_step;
   logic [IDX_W-1:0] beat_idx;
   logic accept;
+  // The slot is taken from the header on the stream, every other field from the registered beat
+  // verilator lint_off UNUSEDSIGNAL
+  cbp_img_header_t first_header;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Stream side
   assign s_cfg_tready = rst_n && !hold_off && (state != L_FINISH);
   assign accept = s_cfg_tvalid && s_cfg_tready;
   assign first_accept = accept && (state == L_IDLE);
   assign commit = (state == L_FINISH) && (finish_step == 2'd2);
+  assign first_header = s_cfg_tdata;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -86,7 +89,7 @@ module cbp_cfg_loader
         if (first_accept) begin
           loading   <= 1'b1;
           load_bank <= !active_bank;
-          load_slot <= s_cfg_tdata[16];
+          load_slot <= first_header.slot;
         end
         if (s_cfg_tlast) begin
           state       <= L_FINISH;
@@ -157,6 +160,9 @@ module cbp_cfg_loader
   );
 
   // Header
+  // verilator lint_off UNUSEDSIGNAL
+  cbp_img_header_t header;
+  // verilator lint_on UNUSEDSIGNAL
   logic [Z_W-1:0] hdr_z;
   logic [ROW_W-1:0] hdr_mb;
   logic [COL_W-1:0] hdr_nb;
@@ -165,21 +171,12 @@ module cbp_cfg_loader
   logic [ZMAX-1:0] lane_used;
   logic header_range_bad;
 
-  always_comb begin
-    logic [Z_W-1:0] z;
-    logic [ROW_W-1:0] mb;
-    logic [COL_W-1:0] nb;
-    logic [NNZ_W-1:0] nnz;
-    logic [BEAT_W-1:0] beats;
-    z = beat_data[23:17];
-    mb = beat_data[27:24];
-    nb = beat_data[32:28];
-    nnz = beat_data[39:33];
-    beats = beat_data[43:40];
-    header_range_bad = z == '0 || z > Z_W'(ZMAX) || mb == '0 || mb > ROW_W'(MB_MAX) ||
-        nb == '0 || nb > COL_W'(NB_MAX) || nnz == '0 || nnz > NNZ_W'(NNZ_MAX) ||
-        beats == '0 || beats > BEAT_W'(BEATS_MAX) || beat_data[63:44] != '0;
-  end
+  assign header = beat_data;
+  assign header_range_bad = header.z == '0 || header.z > Z_W'(ZMAX) ||
+      header.mb == '0 || header.mb > ROW_W'(MB_MAX) ||
+      header.nb == '0 || header.nb > COL_W'(NB_MAX) ||
+      header.nnz == '0 || header.nnz > NNZ_W'(NNZ_MAX) ||
+      header.beats == '0 || header.beats > BEAT_W'(BEATS_MAX) || header.reserved != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -190,13 +187,13 @@ module cbp_cfg_loader
       hdr_beats <= '0;
       lane_used <= '0;
     end else if (in_header) begin
-      hdr_z     <= beat_data[23:17];
-      hdr_mb    <= beat_data[27:24];
-      hdr_nb    <= beat_data[32:28];
-      hdr_nnz   <= beat_data[39:33];
-      hdr_beats <= beat_data[43:40];
+      hdr_z     <= header.z;
+      hdr_mb    <= header.mb;
+      hdr_nb    <= header.nb;
+      hdr_nnz   <= header.nnz;
+      hdr_beats <= header.beats;
       for (int j = 0; j < ZMAX; j++) begin
-        lane_used[j] <= Z_W'(j) < beat_data[23:17];
+        lane_used[j] <= Z_W'(j) < header.z;
       end
     end
   end
@@ -204,6 +201,7 @@ module cbp_cfg_loader
   // Column map
   localparam int unsigned PLACES = SLOTS * BANK_WORDS;
 
+  cbp_img_place_t [IMG_PLACES_PER_BEAT-1:0] map_entry;
   cbp_place_t [NB_MAX-1:0] place;
   cbp_bw_col_t [SLOTS-1:0][BANK_WORDS-1:0] col_of;
   logic [PLACES-1:0] place_taken;
@@ -212,6 +210,7 @@ module cbp_cfg_loader
   logic [COL_W-1:0] map_col_base;
 
   assign map_col_base = COL_W'(beat_pos[1:0] - 2'd1) << 3;
+  assign map_entry = beat_data;
 
   function automatic logic [4:0] place_index(input logic [BANK_W-1:0] bank,
                                              input logic [WORD_W-1:0] word);
@@ -221,14 +220,14 @@ module cbp_cfg_loader
   // Every entry is checked against the places taken by earlier beats and by the earlier entries
   // of its own beat in parallel, so the check does not grow a chain across the beat.
   always_comb begin
-    logic [ENTRIES_PER_BEAT-1:0]             live;
-    logic [ENTRIES_PER_BEAT-1:0][BANK_W-1:0] bank;
-    logic [ENTRIES_PER_BEAT-1:0][WORD_W-1:0] word;
+    logic [IMG_PLACES_PER_BEAT-1:0]             live;
+    logic [IMG_PLACES_PER_BEAT-1:0][BANK_W-1:0] bank;
+    logic [IMG_PLACES_PER_BEAT-1:0][WORD_W-1:0] word;
     map_range_bad = 1'b0;
     map_collision = 1'b0;
-    for (int k = 0; k < ENTRIES_PER_BEAT; k++) begin
-      bank[k] = beat_data[8*k+:BANK_W];
-      word[k] = beat_data[8*k+BANK_W+:WORD_W];
+    for (int k = 0; k < IMG_PLACES_PER_BEAT; k++) begin
+      bank[k] = map_entry[k].bank;
+      word[k] = map_entry[k].word;
       live[k] = 1'b0;
       if (map_col_base + COL_W'(k) < hdr_nb) begin
         if (word[k] >= WORD_W'(BANK_WORDS)) begin
@@ -238,7 +237,7 @@ module cbp_cfg_loader
         end
       end
     end
-    for (int k = 0; k < ENTRIES_PER_BEAT; k++) begin
+    for (int k = 0; k < IMG_PLACES_PER_BEAT; k++) begin
       if (live[k] && place_taken[place_index(bank[k], word[k])]) map_collision = 1'b1;
       for (int m = 0; m < k; m++) begin
         if (live[k] && live[m] && bank[m] == bank[k] && word[m] == word[k]) map_collision = 1'b1;
@@ -252,14 +251,14 @@ module cbp_cfg_loader
       col_of      <= '0;
       place_taken <= '0;
     end else if (in_colmap) begin
-      for (int k = 0; k < ENTRIES_PER_BEAT; k++) begin
+      for (int k = 0; k < IMG_PLACES_PER_BEAT; k++) begin
         if (map_col_base + COL_W'(k) < hdr_nb) begin
-          place[map_col_base+COL_W'(k)] <= {beat_data[8*k+:BANK_W], beat_data[8*k+BANK_W+:WORD_W]};
-          if (beat_data[8*k+BANK_W+:WORD_W] < WORD_W'(BANK_WORDS)) begin
-            place_taken[place_index(beat_data[8*k+:BANK_W], beat_data[8*k+BANK_W+:WORD_W])] <= 1'b1;
-            col_of[beat_data[8*k+:BANK_W]][beat_data[8*k+BANK_W+:WORD_W]] <= {
-              1'b1, map_col_base + COL_W'(k)
-            };
+          place[map_col_base+COL_W'(k)].bank <= map_entry[k].bank;
+          place[map_col_base+COL_W'(k)].word <= map_entry[k].word;
+          if (map_entry[k].word < WORD_W'(BANK_WORDS)) begin
+            place_taken[place_index(map_entry[k].bank, map_entry[k].word)] <= 1'b1;
+            col_of[map_entry[k].bank][map_entry[k].word].valid <= 1'b1;
+            col_of[map_entry[k].bank][map_entry[k].word].col <= map_col_base + COL_W'(k);
           end
         end
       end
@@ -267,7 +266,8 @@ module cbp_cfg_loader
   end
 
   // Ordering
-  logic [NNZ_MAX-1:0][ENTRY_BITS-1:0] entries;
+  cbp_img_entry_t [IMG_ENTRIES_PER_BEAT-1:0] order_entry;
+  cbp_img_entry_t [NNZ_MAX-1:0] entries;
   logic [NB_MAX-1:0][WEIGHT_BITS-1:0] col_total;
   logic [MB_MAX-1:0][NB_MAX-1:0] block_seen;
   logic [(1<<ROW_W)-1:0] beat_rows;
@@ -293,6 +293,7 @@ module cbp_cfg_loader
 
   assign order_group = beat_pos[4:0] - 5'(IMG_ORDER);
   assign order_beat  = BEAT_W'(order_group[4:1]);
+  assign order_entry = beat_data;
 
   function automatic logic [BANK_W-1:0] bank_of(input cbp_place_t [NB_MAX-1:0] map,
                                                 input logic [COL_W-1:0] col);
@@ -303,13 +304,13 @@ module cbp_cfg_loader
   // entries of the beat in one add, and a count that passes its limit within the beat is caught
   // from the sum, which flags the same beats as counting the entries one by one.
   always_comb begin
-    logic [ENTRIES_PER_CFG_BEAT-1:0]              live;
-    logic [ENTRIES_PER_CFG_BEAT-1:0]              in_range;
-    logic [ENTRIES_PER_CFG_BEAT-1:0][  ROW_W-1:0] row;
-    logic [ENTRIES_PER_CFG_BEAT-1:0][  COL_W-1:0] col;
-    logic [ENTRIES_PER_CFG_BEAT-1:0][SHIFT_W-1:0] shift;
-    logic [ENTRIES_PER_CFG_BEAT-1:0][ BANK_W-1:0] bank;
-    logic [ENTRIES_PER_CFG_BEAT-1:0]              match;
+    logic [IMG_ENTRIES_PER_BEAT-1:0]              live;
+    logic [IMG_ENTRIES_PER_BEAT-1:0]              in_range;
+    logic [IMG_ENTRIES_PER_BEAT-1:0][  ROW_W-1:0] row;
+    logic [IMG_ENTRIES_PER_BEAT-1:0][  COL_W-1:0] col;
+    logic [IMG_ENTRIES_PER_BEAT-1:0][SHIFT_W-1:0] shift;
+    logic [IMG_ENTRIES_PER_BEAT-1:0][ BANK_W-1:0] bank;
+    logic [IMG_ENTRIES_PER_BEAT-1:0]              match;
     logic [               SLOTS-1:0][        1:0] bank_base;
     logic [                     2:0]              bank_sum;
     logic [           WEIGHT_BITS:0]              col_sum;
@@ -324,11 +325,11 @@ module cbp_cfg_loader
     order_bank_bad = 1'b0;
 
     // Entry fields
-    for (int i = 0; i < ENTRIES_PER_CFG_BEAT; i++) begin
-      live[i] = !beat_data[ENTRY_BITS*i+15];
-      row[i] = beat_data[ENTRY_BITS*i+11+:ROW_W];
-      col[i] = beat_data[ENTRY_BITS*i+6+:COL_W];
-      shift[i] = beat_data[ENTRY_BITS*i+:SHIFT_W];
+    for (int i = 0; i < IMG_ENTRIES_PER_BEAT; i++) begin
+      live[i] = !order_entry[i].pad;
+      row[i] = order_entry[i].row;
+      col[i] = order_entry[i].col;
+      shift[i] = order_entry[i].shift;
       bank[i] = bank_of(place, col[i]);
       in_range[i] = live[i] && row[i] < ROW_W'(MB_MAX) && col[i] < COL_W'(NB_MAX);
       if (live[i]) begin
@@ -347,7 +348,7 @@ module cbp_cfg_loader
     block_count_next = block_count + NNZ_W'($countones(live));
 
     // Duplicates, against earlier beats and earlier entries of this beat
-    for (int i = 0; i < ENTRIES_PER_CFG_BEAT; i++) begin
+    for (int i = 0; i < IMG_ENTRIES_PER_BEAT; i++) begin
       if (in_range[i] && block_seen[row[i]][col[i]]) order_duplicate = 1'b1;
       for (int m = 0; m < i; m++) begin
         if (in_range[i] && in_range[m] && row[m] == row[i] && col[m] == col[i]) begin
@@ -358,7 +359,7 @@ module cbp_cfg_loader
 
     // Blocks per bank in this ordering beat, the third one fails
     for (int b = 0; b < SLOTS; b++) begin
-      for (int i = 0; i < ENTRIES_PER_CFG_BEAT; i++) begin
+      for (int i = 0; i < IMG_ENTRIES_PER_BEAT; i++) begin
         match[i] = live[i] && bank[i] == BANK_W'(b);
       end
       bank_sum = 3'(bank_base[b]) + 3'($countones(match));
@@ -368,7 +369,7 @@ module cbp_cfg_loader
 
     // Blocks per column, the seventh one fails
     for (int c = 0; c < NB_MAX; c++) begin
-      for (int i = 0; i < ENTRIES_PER_CFG_BEAT; i++) begin
+      for (int i = 0; i < IMG_ENTRIES_PER_BEAT; i++) begin
         match[i] = in_range[i] && col[i] == COL_W'(c);
       end
       col_sum = (WEIGHT_BITS + 1)'(col_total[c]) + (WEIGHT_BITS + 1)'($countones(match));
@@ -392,8 +393,8 @@ module cbp_cfg_loader
       row_used        <= '0;
       col_used        <= '0;
     end else if (in_order) begin
-      for (int i = 0; i < ENTRIES_PER_CFG_BEAT; i++) begin
-        entries[ENTRIES_PER_CFG_BEAT*order_group+i] <= beat_data[ENTRY_BITS*i+:ENTRY_BITS];
+      for (int i = 0; i < IMG_ENTRIES_PER_BEAT; i++) begin
+        entries[IMG_ENTRIES_PER_BEAT*order_group+i] <= order_entry[i];
       end
       col_total       <= col_total_next;
       block_seen      <= block_seen_next;
@@ -497,6 +498,9 @@ module cbp_cfg_loader
   logic fail_bank;
   logic fail_crc;
   logic builder_start;
+  cbp_img_trailer_t trailer;
+
+  assign trailer = beat_data;
 
   always_ff @(posedge clk) begin
     if (!rst_n || first_accept) begin
@@ -513,7 +517,7 @@ module cbp_cfg_loader
     end else begin
       builder_start <= in_order && beat_pos == IDX_W'(IMG_PRIOR - 1);
       if (in_header) begin
-        if (beat_data[15:0] != IMAGE_MAGIC) fail_frame <= 1'b1;
+        if (header.magic != IMAGE_MAGIC) fail_frame <= 1'b1;
         if (header_range_bad) fail_range <= 1'b1;
       end
       if (in_colmap) begin
@@ -529,8 +533,8 @@ module cbp_cfg_loader
         if (beat_pos == IDX_W'(IMG_PRIOR - 1) && block_count_next != hdr_nnz) fail_count <= 1'b1;
       end
       if (in_trailer) begin
-        if (beat_data[63:32] != '0) fail_range <= 1'b1;
-        if (beat_data[31:0] != ~crc_state) fail_crc <= 1'b1;
+        if (trailer.reserved != '0) fail_range <= 1'b1;
+        if (trailer.crc != ~crc_state) fail_crc <= 1'b1;
       end
       if (beat_valid && beat_last && beat_pos != IDX_W'(IMG_TRAILER)) fail_frame <= 1'b1;
     end

@@ -5,17 +5,16 @@
 module cbp_sched_builder
   import cbp_pkg::*;
 #(
-    localparam int unsigned ENTRY_BITS  = 16,
     localparam int unsigned WEIGHT_BITS = 3
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic                                      start,
-    input logic                                      clear,
-    input logic       [NNZ_MAX-1:0][ ENTRY_BITS-1:0] entries,
-    input cbp_place_t [ NB_MAX-1:0]                  place,
-    input logic       [ NB_MAX-1:0][WEIGHT_BITS-1:0] col_total,
+    input logic                                          start,
+    input logic                                          clear,
+    input cbp_img_entry_t [NNZ_MAX-1:0]                  entries,
+    input cbp_place_t     [ NB_MAX-1:0]                  place,
+    input logic           [ NB_MAX-1:0][WEIGHT_BITS-1:0] col_total,
 
     output logic                   busy,
     output logic                   wr_en,
@@ -70,17 +69,17 @@ module cbp_sched_builder
   endfunction
 
   always_comb begin
-    logic [ENTRY_BITS-1:0] raw;
+    cbp_img_entry_t entry;
     logic first_found;
     logic second_found;
     for (int k = 0; k < E; k++) begin
-      raw = entries[E*beat+k];
-      dec_pad[k] = raw[15];
-      dec_row[k] = raw[14:11];
-      dec_col[k] = raw[10:6];
-      dec_shift[k] = raw[5:0];
-      dec_bank[k] = place_of(raw[10:6]).bank;
-      dec_word[k] = place_of(raw[10:6]).word;
+      entry = entries[E*beat+k];
+      dec_pad[k] = entry.pad;
+      dec_row[k] = entry.row;
+      dec_col[k] = entry.col;
+      dec_shift[k] = entry.shift;
+      dec_bank[k] = place_of(entry.col).bank;
+      dec_word[k] = place_of(entry.col).word;
     end
 
     // The second entry of a bank goes to the second cycle
