@@ -57,8 +57,9 @@ module cbp_iter_ctrl_chk
       && (cmd.sweep.word == '0);
   assign start_due = syn.valid && !in_flight_q;
 
-  // Own epoch count. A restart shows on the bus as its first sweep word, in the cycle the new
-  // epoch is already out, so it is added to the count of that cycle.
+  // Epoch count
+  // A restart is seen as its first sweep word, which already carries the new epoch, so it is
+  // counted in its own cycle.
   assign epoch_expected = epoch_count_q + EPOCH_W'(restart_sweep);
 
   // Rows of the command on the bus, latest ready cycle

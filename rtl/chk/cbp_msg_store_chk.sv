@@ -41,8 +41,8 @@ module cbp_msg_store_chk
     end
   end
 
-  // Own copy of the c2v banks, written from the sum output. A word counts as zero from the
-  // opening pass of a leg until a variable-node pass writes it.
+  // Copy of the c2v banks, kept from the sum output
+  // The opening pass of a leg marks its words unwritten, because their c2v counts as zero there.
   localparam int unsigned ADDRS = 1 << ADDR_W;
 
   logic [SLOTS-1:0][ADDRS-1:0][ZMAX-1:0][MSG_W-1:0] c2v_copy;
