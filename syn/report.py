@@ -7,6 +7,9 @@ from pathlib import Path
 
 MACRO_PREFIX = "fake"
 PATHS_SHOWN = 10
+FIGURES = ("corner", "leaf_cells", "worst_slack", "total_negative_slack", "failing_endpoints",
+           "worst_hold_slack", "failing_hold_endpoints")
+CLASSES = ("reg2reg", "in2reg", "reg2out", "in2out")
 
 NUMBER = r"[\d.]+(?:[eE][+-]?\d+)?"
 COUNT_LINE = re.compile(rf"^\s*(\d+)\s+({NUMBER}|-)\s+(\S+)$")
@@ -114,45 +117,82 @@ def synth_figures(text, top):
         raise ReportError(f"unmapped cells in the netlist: {', '.join(unmapped)}")
 
     macros = {name: count for name, count in types.items() if name.startswith(MACRO_PREFIX)}
-    return cells, float(area.group(1)), macros, modules
+    return cells, float(area.group(1)), macros, modules, types
 
 
 def timing_figures(text):
     figures = {}
-    paths = []
+    classes = {}
+    paths = {"setup": [], "hold": []}
     ended = False
     for line in text.splitlines():
         fields = line.split()
         if not fields:
             continue
-        if fields[0] in ("corner", "worst_slack", "total_negative_slack") and len(fields) == 2:
+        if fields[0] in FIGURES and len(fields) == 2:
             figures[fields[0]] = fields[1]
-        elif fields[0] == "path" and len(fields) == 4:
-            paths.append((float(fields[1]), fields[2], fields[3]))
+        elif fields[0] == "class" and len(fields) == 4 and fields[2] in ("setup", "hold"):
+            classes[(fields[1], fields[2])] = None if fields[3] == "none" else float(fields[3])
+        elif fields[0] in paths and len(fields) == 6:
+            paths[fields[0]].append((float(fields[1]), int(fields[2]), fields[3], fields[4],
+                                     fields[5]))
         elif fields == ["end"]:
             ended = True
         else:
             raise ReportError(f"unparsed timing line: {line}")
-    for key in ("corner", "worst_slack", "total_negative_slack"):
+    for key in FIGURES:
         if key not in figures:
             raise ReportError(f"no {key} in the timing summary")
+    for name in CLASSES:
+        for kind in ("setup", "hold"):
+            if (name, kind) not in classes:
+                raise ReportError(f"no {kind} figure of {name} paths in the timing summary")
     if not ended:
         raise ReportError("timing summary is cut short")
-    if not paths:
+    if not paths["setup"] or not paths["hold"]:
         raise ReportError("no timing paths in the timing summary")
-    paths.sort(key=lambda path: path[0])
-    return figures, paths[:PATHS_SHOWN]
+    for kind in paths:
+        paths[kind].sort(key=lambda path: path[0])
+    return figures, classes, paths
+
+
+def block_figures(top_types, blocks):
+    """Instances, cells, area and macros of every black box of the top run."""
+    found = []
+    for name, folder in blocks:
+        if name not in top_types:
+            raise ReportError(f"no instance of block {name} in the top statistics")
+        cells, area, macros, modules, _ = synth_figures(read(Path(folder) / "synth_stat.txt"), name)
+        found.append((name, top_types[name], cells, area, macros, modules))
+    return found
 
 
 def main():
-    if len(sys.argv) != 3:
-        print("usage: report.py <reports folder> <top module>", file=sys.stderr)
+    if len(sys.argv) < 3 or len(sys.argv) % 2 == 0:
+        print("usage: report.py <reports folder> <top module> (<block> <block reports folder>)...",
+              file=sys.stderr)
         return 2
     reports = Path(sys.argv[1])
     top = sys.argv[2]
+    block_args = [(sys.argv[i], sys.argv[i + 1]) for i in range(3, len(sys.argv), 2)]
     try:
-        cells, area, macros, modules = synth_figures(read(reports / "synth_stat.txt"), top)
-        figures, paths = timing_figures(read(reports / "cbp_sta_summary.txt"))
+        text = read(reports / "synth_stat.txt")
+        cells, area, macros, modules, top_types = synth_figures(text, top)
+        blocks = block_figures(top_types, block_args)
+        figures, classes, paths = timing_figures(read(reports / "cbp_sta_summary.txt"))
+
+        # Black boxes are replaced by their own cells, area and macros
+        for name, count, block_cells, block_area, block_macros, block_modules in blocks:
+            cells += count * (block_cells - 1)
+            area += count * block_area
+            for macro, number in block_macros.items():
+                macros[macro] = macros.get(macro, 0) + count * number
+            for module, instances, module_cells, module_area in block_modules:
+                modules.append((module, instances * count, module_cells, module_area))
+        modules.sort(key=lambda module: -module[2] * module[1])
+        if cells != int(figures["leaf_cells"]):
+            raise ReportError(f"the statistics give {cells} cells, the linked netlist "
+                              f"{figures['leaf_cells']}")
     except ReportError as error:
         print(f"report: {error}", file=sys.stderr)
         return 1
@@ -164,19 +204,32 @@ def main():
     print(f"macros                {sum(macros.values())}")
     for name, count in sorted(macros.items()):
         print(f"  {name:<19} {count}")
+    for name, count, block_cells, block_area, _, _ in blocks:
+        print(f"block {name:<15} {count} x {block_cells} cells, {block_area:.1f} um^2")
     print(f"corner                {figures['corner']}")
     print(f"worst slack (ps)      {worst:.1f}")
     print(f"total neg. slack (ps) {float(figures['total_negative_slack']):.1f}")
+    print(f"failing endpoints     {figures['failing_endpoints']}")
+    print(f"worst hold slack (ps) {float(figures['worst_hold_slack']):.1f}")
+    print(f"failing hold ends     {figures['failing_hold_endpoints']}")
+    print()
+    print(f"{'paths':<8} {'setup (ps)':>10} {'hold (ps)':>10}")
+    for name in CLASSES:
+        values = [classes[(name, kind)] for kind in ("setup", "hold")]
+        shown = ["none" if value is None else f"{value:.1f}" for value in values]
+        print(f"{name:<8} {shown[0]:>10} {shown[1]:>10}")
     if modules:
         print()
         print("cells of each kept module, without its submodules")
         print(f"{'module':<48} {'instances':>9} {'cells each':>10} {'area each':>10}")
         for name, count, module_cells, module_area in modules:
             print(f"{name[:48]:<48} {count:>9} {module_cells:>10} {module_area:>10.1f}")
-    print()
-    print(f"{'slack (ps)':>10}  start -> end")
-    for slack, start, end in paths:
-        print(f"{slack:>10.1f}  {start} -> {end}")
+    for kind in ("setup", "hold"):
+        print()
+        print(f"worst {kind} paths")
+        print(f"{'slack (ps)':>10} {'cells':>5}  start -> end  (units)")
+        for slack, path_cells, start, end, units in paths[kind][:PATHS_SHOWN]:
+            print(f"{slack:>10.1f} {path_cells:>5}  {start} -> {end}  ({units.replace(',', ', ')})")
     return 0
 
 

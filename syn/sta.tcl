@@ -1,35 +1,124 @@
-# Slow-corner static timing of the synthesized netlist, run through the flow's run target
+# Slow-corner static timing of the linked synthesized netlists in OpenSTA
 
-source $::env(SCRIPTS_DIR)/load.tcl
-load_design 1_synth.odb 1_synth.sdc
-
+source $::env(CBP_VARS)
+set top $::env(CBP_TOP)
+set reports $::env(CBP_REPORTS)
 set corner WC
+set path_count 20
+
+foreach lib $::env(WC_LIB_FILES) {
+  read_liberty $lib
+}
+foreach netlist $::env(CBP_NETLISTS) {
+  read_verilog $netlist
+}
+
+# A module that no netlist or library defines must stop the run, not become an empty box
+link_design -no_black_boxes $top
+read_sdc $::env(SDC_FILE)
 
 # The reset net has no buffer tree before placement, so its single unbuffered net to every flop
 # would swamp the report. Paths from rst_n are timed after placement, once the net is buffered.
 if {[llength [get_ports -quiet rst_n]] > 0} {
   set_false_path -from [get_ports rst_n]
 }
-set path_count 10
-set summary_file $::env(REPORTS_DIR)/cbp_sta_summary.txt
-set detail_file $::env(REPORTS_DIR)/cbp_sta_paths.txt
 
-# Machine-readable summary for syn/report.py
-set summary [open $summary_file w]
-puts $summary "corner $corner"
-puts $summary "worst_slack [format %.1f [sta::worst_slack -corner $corner -max]]"
-puts $summary "total_negative_slack [format %.1f [sta::total_negative_slack -corner $corner -max]]"
-set path_ends [find_timing_paths -path_delay max -corner $corner \
-  -group_path_count $path_count -endpoint_path_count 1 -sort_by_slack]
-foreach path_end $path_ends {
+# Path classes
+set inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+set outputs [all_outputs]
+set register_clocks [all_registers -clock_pins]
+set register_data [all_registers -data_pins]
+set classes [list \
+  reg2reg [list -from $register_clocks -to $register_data] \
+  in2reg [list -from $inputs -to $register_data] \
+  reg2out [list -from $register_clocks -to $outputs] \
+  in2out [list -from $inputs -to $outputs]]
+
+# Cells of a path from start to end, and the units they sit in. A unit is the first two levels
+# of kept hierarchy (u_vn_array/g_bank[3].u_bank). A cell flattened into the top keeps the
+# instance path in its name (u_csr.count_q), and a nameless one counts as top.
+proc path_cells {path_end} {
+  set cells {}
+  foreach pin [lreverse [[$path_end path] pins]] {
+    set name [get_full_name $pin]
+    set slash [string last / $name]
+    if {$slash < 0} {
+      continue
+    }
+    set cell [string range $name 0 [expr {$slash - 1}]]
+    if {[lindex $cells end] ne $cell} {
+      lappend cells $cell
+    }
+  }
+  return $cells
+}
+
+proc cell_unit {cell} {
+  set levels [lrange [split $cell /] 0 end-1]
+  if {[llength $levels] == 0} {
+    set name [lindex [split $cell .] 0]
+    if {[regexp {^_[0-9]+_$} $name]} {
+      return top
+    }
+    return $name
+  }
+  return [join [lrange $levels 0 1] /]
+}
+
+proc path_line {kind path_end} {
   set start [get_full_name [get_property $path_end startpoint]]
   set end [get_full_name [get_property $path_end endpoint]]
   set slack [get_property $path_end slack]
-  puts $summary "path [format %.1f $slack] $start $end"
+  set cells [path_cells $path_end]
+  set units {}
+  foreach cell $cells {
+    set unit [cell_unit $cell]
+    if {[lindex $units end] ne $unit} {
+      lappend units $unit
+    }
+  }
+  return "$kind [format %.1f $slack] [llength $cells] $start $end [join $units ,]"
+}
+
+# Machine-readable summary for syn/report.py
+set summary [open $reports/cbp_sta_summary.txt w]
+puts $summary "corner $corner"
+puts $summary "leaf_cells [sta::network_leaf_instance_count]"
+puts $summary "worst_slack [format %.1f [sta::worst_slack -max]]"
+puts $summary "total_negative_slack [format %.1f [sta::total_negative_slack -max]]"
+puts $summary "failing_endpoints [sta::endpoint_violation_count max]"
+puts $summary "worst_hold_slack [format %.1f [sta::worst_slack -min]]"
+puts $summary "failing_hold_endpoints [sta::endpoint_violation_count min]"
+
+foreach {class limits} $classes {
+  foreach {delay kind} {max setup min hold} {
+    set worst {}
+    if {[llength [lindex $limits 1]] > 0 && [llength [lindex $limits 3]] > 0} {
+      set worst [find_timing_paths -path_delay $delay {*}$limits \
+        -group_path_count 1 -endpoint_path_count 1]
+    }
+    if {[llength $worst] == 0} {
+      puts $summary "class $class $kind none"
+    } else {
+      puts $summary "class $class $kind [format %.1f [get_property [lindex $worst 0] slack]]"
+    }
+  }
+}
+
+set setup_ends [find_timing_paths -path_delay max \
+  -group_path_count $path_count -endpoint_path_count 1 -sort_by_slack]
+foreach path_end $setup_ends {
+  puts $summary [path_line setup $path_end]
+}
+set hold_ends [find_timing_paths -path_delay min \
+  -group_path_count 5 -endpoint_path_count 1 -sort_by_slack]
+foreach path_end $hold_ends {
+  puts $summary [path_line hold $path_end]
 }
 puts $summary "end"
 close $summary
 
-# Full reports of the same paths
-report_checks -path_delay max -corner $corner -group_path_count $path_count \
-  -endpoint_path_count 1 -sort_by_slack -fields {fanout cap slew} -digits 1 > $detail_file
+# Full reports of the same setup paths
+report_checks -path_delay max -group_path_count $path_count \
+  -endpoint_path_count 1 -sort_by_slack -fields {fanout cap slew} -digits 1 \
+  > $reports/cbp_sta_paths.txt

@@ -1,37 +1,81 @@
 # Synthesis and slow-corner timing of cbp_top on ASAP7 (OpenROAD flow in FLOW_HOME)
 
 SYN_WORK := $(CURDIR)/build/syn
-SYN_REPORTS := $(SYN_WORK)/reports/asap7/cbp/base
+SYN_RESULTS = $(SYN_WORK)/results/asap7/$(1)/base
+SYN_REPORTS = $(SYN_WORK)/reports/asap7/$(1)/base
 SYN_FLOW = $(MAKE) -C $(SYN_WORK) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK)
 SYN_MODEL_FILES := syn/models/fakeregfile_32x46.sv syn/models/fakeregfile_64x64.sv \
   rtl/common/cbp_ram_1p.sv rtl/common/cbp_ram_1r1w.sv \
   syn/models/cbp_ram_map_check.sv syn/models/cbp_ram_map_tb.sv
 
-.PHONY: synth synth-unit synth-check-flow ram-map
+# Every Yosys and OpenSTA run is capped, because the machine is shared with layout runs
+SYN_MEMORY_KB ?= 12000000
+SYN_CAPPED = ulimit -v $(SYN_MEMORY_KB) && TMPDIR=/tmp
+
+# Repeated units synthesized once on their own and kept as black boxes in cbp_top. Each
+# needs exactly one parameter set in the block, and its parameters here must match the
+# instances, which syn/block_check.py checks before timing.
+SYN_BLOCKS := cbp_vn_bank cbp_rotator
+SYN_PARAMS_cbp_vn_bank := RELAY 1
+SYN_PARAMS_cbp_rotator := W 7
+
+SYN_BLOCK_NAME = block_$(patsubst cbp_%,%,$(1))
+SYN_TOP_NETLIST := $(call SYN_RESULTS,cbp)/1_2_yosys.v
+SYN_BLOCK_NETLISTS := $(foreach block,$(SYN_BLOCKS),$(call SYN_RESULTS,$(call SYN_BLOCK_NAME,$(block)))/1_2_yosys.v)
+
+# OpenSTA only warns when a port is connected to a net of another width
+SYN_LINK_CHECK = ! grep -E "does not match net size|not found"
+
+.PHONY: synth synth-top synth-unit synth-check-flow ram-map $(addprefix synth-block-,$(SYN_BLOCKS))
 
 synth-check-flow:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "synth: FLOW_HOME does not point to the OpenROAD flow" >&2; exit 1; }
+	@command -v sta >/dev/null || { echo "synth: OpenSTA (sta) is not on PATH" >&2; exit 1; }
 
-synth: synth-check-flow
+# Flow runs, synthesis only (the blocked top has no placeable database)
+$(addprefix synth-block-,$(SYN_BLOCKS)): synth-block-%: synth-check-flow
 	mkdir -p $(SYN_WORK)
-	rm -f $(SYN_REPORTS)/cbp_sta_summary.txt $(SYN_REPORTS)/cbp_sta_paths.txt
-	$(SYN_FLOW) synth
-	$(SYN_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=cbp_sta
-	python3 syn/report.py $(SYN_REPORTS) cbp_top
+	$(SYN_CAPPED) $(SYN_FLOW) DESIGN_NAME=$* DESIGN_NICKNAME=$(call SYN_BLOCK_NAME,$*) \
+	  VERILOG_TOP_PARAMS="$(SYN_PARAMS_$*)" $(call SYN_RESULTS,$(call SYN_BLOCK_NAME,$*))/1_2_yosys.v
+
+synth-top: synth-check-flow
+	mkdir -p $(SYN_WORK)
+	$(SYN_CAPPED) $(SYN_FLOW) SYNTH_BLACKBOXES="$(SYN_BLOCKS)" $(SYN_TOP_NETLIST)
+	$(SYN_FLOW) SYNTH_BLACKBOXES="$(SYN_BLOCKS)" vars
+
+# The three flow runs are independent, so make -j3 synth runs them side by side
+synth: synth-top $(addprefix synth-block-,$(SYN_BLOCKS))
+	rm -f $(call SYN_REPORTS,cbp)/cbp_sta_summary.txt $(call SYN_REPORTS,cbp)/cbp_sta_paths.txt
+	python3 syn/block_check.py $(call SYN_RESULTS,cbp) $(call SYN_REPORTS,cbp) \
+	  $(foreach block,$(SYN_BLOCKS),$(block) "$(SYN_PARAMS_$(block))" \
+	    $(call SYN_RESULTS,$(call SYN_BLOCK_NAME,$(block)))/1_2_yosys.v)
+	$(SYN_CAPPED) CBP_VARS=$(SYN_WORK)/objects/asap7/cbp/base/vars.tcl CBP_TOP=cbp_top \
+	  CBP_NETLISTS="$(SYN_TOP_NETLIST) $(SYN_BLOCK_NETLISTS)" CBP_REPORTS=$(call SYN_REPORTS,cbp) \
+	  sta -no_splash -exit syn/sta.tcl > $(SYN_WORK)/logs/asap7/cbp/base/cbp_sta.log 2>&1 \
+	  || { tail -n 20 $(SYN_WORK)/logs/asap7/cbp/base/cbp_sta.log; exit 1; }
+	$(SYN_LINK_CHECK) $(SYN_WORK)/logs/asap7/cbp/base/cbp_sta.log
+	python3 syn/report.py $(call SYN_REPORTS,cbp) cbp_top \
+	  $(foreach block,$(SYN_BLOCKS),$(block) $(call SYN_REPORTS,$(call SYN_BLOCK_NAME,$(block))))
 
 # One unit in its wrapper of syn/units, for example make synth-unit UNIT=cn_array
 UNIT ?=
 SYN_UNIT_FLOW = $(SYN_FLOW) CBP_UNIT=$(UNIT)
-SYN_UNIT_REPORTS = $(SYN_WORK)/reports/asap7/cbp_$(UNIT)/base
+SYN_UNIT_NAME = cbp_$(UNIT)
 
 synth-unit: synth-check-flow
 	@test -f syn/units/cbp_unit_$(UNIT).sv || { echo "synth-unit: no wrapper syn/units/cbp_unit_$(UNIT).sv" >&2; exit 1; }
 	mkdir -p $(SYN_WORK)
-	rm -f $(SYN_UNIT_REPORTS)/cbp_sta_summary.txt $(SYN_UNIT_REPORTS)/cbp_sta_paths.txt
-	$(SYN_UNIT_FLOW) synth
-	$(SYN_UNIT_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=cbp_sta
-	python3 syn/report.py $(SYN_UNIT_REPORTS) cbp_unit_$(UNIT)
+	rm -f $(call SYN_REPORTS,$(SYN_UNIT_NAME))/cbp_sta_summary.txt $(call SYN_REPORTS,$(SYN_UNIT_NAME))/cbp_sta_paths.txt
+	$(SYN_CAPPED) $(SYN_UNIT_FLOW) $(call SYN_RESULTS,$(SYN_UNIT_NAME))/1_2_yosys.v
+	$(SYN_UNIT_FLOW) vars
+	$(SYN_CAPPED) CBP_VARS=$(SYN_WORK)/objects/asap7/$(SYN_UNIT_NAME)/base/vars.tcl \
+	  CBP_TOP=cbp_unit_$(UNIT) CBP_NETLISTS=$(call SYN_RESULTS,$(SYN_UNIT_NAME))/1_2_yosys.v \
+	  CBP_REPORTS=$(call SYN_REPORTS,$(SYN_UNIT_NAME)) \
+	  sta -no_splash -exit syn/sta.tcl > $(SYN_WORK)/logs/asap7/$(SYN_UNIT_NAME)/base/cbp_sta.log 2>&1 \
+	  || { tail -n 20 $(SYN_WORK)/logs/asap7/$(SYN_UNIT_NAME)/base/cbp_sta.log; exit 1; }
+	$(SYN_LINK_CHECK) $(SYN_WORK)/logs/asap7/$(SYN_UNIT_NAME)/base/cbp_sta.log
+	python3 syn/report.py $(call SYN_REPORTS,$(SYN_UNIT_NAME)) cbp_unit_$(UNIT)
 
 # Mapped RAM wrappers on the macro models, against plain arrays
 ram-map:
