@@ -20,6 +20,8 @@ SYN_BLOCKS := cbp_vn_bank cbp_rotator
 SYN_PARAMS_cbp_vn_bank := RELAY 1
 SYN_PARAMS_cbp_rotator := W 7
 
+SYN_TOP_FLOW = $(SYN_FLOW) SYNTH_BLACKBOXES="$(SYN_BLOCKS)" \
+  SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/block_keep.tcl
 SYN_BLOCK_NAME = block_$(patsubst cbp_%,%,$(1))
 SYN_TOP_NETLIST := $(call SYN_RESULTS,cbp)/1_2_yosys.v
 SYN_BLOCK_NETLISTS := $(foreach block,$(SYN_BLOCKS),$(call SYN_RESULTS,$(call SYN_BLOCK_NAME,$(block)))/1_2_yosys.v)
@@ -41,8 +43,8 @@ $(addprefix synth-block-,$(SYN_BLOCKS)): synth-block-%: synth-check-flow
 
 synth-top: synth-check-flow
 	mkdir -p $(SYN_WORK)
-	$(SYN_CAPPED) $(SYN_FLOW) SYNTH_BLACKBOXES="$(SYN_BLOCKS)" $(SYN_TOP_NETLIST)
-	$(SYN_FLOW) SYNTH_BLACKBOXES="$(SYN_BLOCKS)" vars
+	$(SYN_CAPPED) $(SYN_TOP_FLOW) $(SYN_TOP_NETLIST)
+	$(SYN_TOP_FLOW) vars
 
 # The three flow runs are independent, so make -j3 synth runs them side by side
 synth: synth-top $(addprefix synth-block-,$(SYN_BLOCKS))
