@@ -9,7 +9,9 @@ MACRO_PREFIX = "fake"
 PATHS_SHOWN = 10
 FIGURES = ("corner", "leaf_cells", "worst_slack", "total_negative_slack", "failing_endpoints",
            "worst_hold_slack", "failing_hold_endpoints")
-CLASSES = ("reg2reg", "in2reg", "reg2out", "in2out")
+CLASSES = ("reg2reg", "from_inputs", "to_outputs")
+CLASS_NAMES = {"reg2reg": "register to register", "from_inputs": "from inputs",
+               "to_outputs": "to outputs"}
 
 NUMBER = r"[\d.]+(?:[eE][+-]?\d+)?"
 COUNT_LINE = re.compile(rf"^\s*(\d+)\s+({NUMBER}|-)\s+(\S+)$")
@@ -213,11 +215,11 @@ def main():
     print(f"worst hold slack (ps) {float(figures['worst_hold_slack']):.1f}")
     print(f"failing hold ends     {figures['failing_hold_endpoints']}")
     print()
-    print(f"{'paths':<8} {'setup (ps)':>10} {'hold (ps)':>10}")
+    print(f"{'paths':<32} {'setup (ps)':>10} {'hold (ps)':>10}")
     for name in CLASSES:
         values = [classes[(name, kind)] for kind in ("setup", "hold")]
         shown = ["none" if value is None else f"{value:.1f}" for value in values]
-        print(f"{name:<8} {shown[0]:>10} {shown[1]:>10}")
+        print(f"{CLASS_NAMES[name]:<32} {shown[0]:>10} {shown[1]:>10}")
     if modules:
         print()
         print("cells of each kept module, without its submodules")

@@ -4,7 +4,8 @@ source $::env(CBP_VARS)
 set top $::env(CBP_TOP)
 set reports $::env(CBP_REPORTS)
 set corner WC
-set path_count 20
+set path_count 200
+set report_count 20
 
 foreach lib $::env(WC_LIB_FILES) {
   read_liberty $lib
@@ -23,16 +24,10 @@ if {[llength [get_ports -quiet rst_n]] > 0} {
   set_false_path -from [get_ports rst_n]
 }
 
-# Path classes
-set inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+# Port paths are picked by their ports. Filters on every register pin would slow the search
+# down several times over, so register paths are classed from the worst endpoints instead.
+set inputs [delete_from_list [all_inputs] [get_ports -quiet {clk rst_n}]]
 set outputs [all_outputs]
-set register_clocks [all_registers -clock_pins]
-set register_data [all_registers -data_pins]
-set classes [list \
-  reg2reg [list -from $register_clocks -to $register_data] \
-  in2reg [list -from $inputs -to $register_data] \
-  reg2out [list -from $register_clocks -to $outputs] \
-  in2out [list -from $inputs -to $outputs]]
 
 # Cells of a path from start to end, and the units they sit in. A unit is the first two levels
 # of kept hierarchy (u_vn_array/g_bank[3].u_bank). A cell flattened into the top keeps the
@@ -90,11 +85,11 @@ puts $summary "failing_endpoints [sta::endpoint_violation_count max]"
 puts $summary "worst_hold_slack [format %.1f [sta::worst_slack -min]]"
 puts $summary "failing_hold_endpoints [sta::endpoint_violation_count min]"
 
-foreach {class limits} $classes {
+foreach {class filter ports} [list from_inputs -from $inputs to_outputs -to $outputs] {
   foreach {delay kind} {max setup min hold} {
     set worst {}
-    if {[llength [lindex $limits 1]] > 0 && [llength [lindex $limits 3]] > 0} {
-      set worst [find_timing_paths -path_delay $delay {*}$limits \
+    if {[llength $ports] > 0} {
+      set worst [find_timing_paths -path_delay $delay $filter $ports \
         -group_path_count 1 -endpoint_path_count 1]
     }
     if {[llength $worst] == 0} {
@@ -111,14 +106,26 @@ foreach path_end $setup_ends {
   puts $summary [path_line setup $path_end]
 }
 set hold_ends [find_timing_paths -path_delay min \
-  -group_path_count 5 -endpoint_path_count 1 -sort_by_slack]
+  -group_path_count $path_count -endpoint_path_count 1 -sort_by_slack]
 foreach path_end $hold_ends {
   puts $summary [path_line hold $path_end]
 }
-puts $summary "end"
-close $summary
 
-# Full reports of the same setup paths
-report_checks -path_delay max -group_path_count $path_count \
+# Full reports of the worst setup paths
+report_checks -path_delay max -group_path_count $report_count \
   -endpoint_path_count 1 -sort_by_slack -fields {fanout cap slew} -digits 1 \
   > $reports/cbp_sta_paths.txt
+
+# Register to register, last because it cuts every port path
+if {[llength $inputs] > 0} {
+  set_false_path -from $inputs
+}
+if {[llength $outputs] > 0} {
+  set_false_path -to $outputs
+}
+foreach {delay kind} {max setup min hold} {
+  set worst [sta::worst_slack -$delay]
+  puts $summary "class reg2reg $kind [expr {$worst > 1e20 ? "none" : [format %.1f $worst]}]"
+}
+puts $summary "end"
+close $summary
