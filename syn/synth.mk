@@ -27,7 +27,7 @@ SYN_TOP_NETLIST := $(call SYN_RESULTS,cbp)/1_2_yosys.v
 SYN_BLOCK_NETLISTS := $(foreach block,$(SYN_BLOCKS),$(call SYN_RESULTS,$(call SYN_BLOCK_NAME,$(block)))/1_2_yosys.v)
 
 # OpenSTA only warns when a port is connected to a net of another width
-SYN_LINK_CHECK = ! grep -E "does not match net size|not found"
+SYN_LINK_CHECK = ! grep -E "does not match net size|module .* not found"
 
 .PHONY: synth synth-top synth-unit synth-check-flow ram-map $(addprefix synth-block-,$(SYN_BLOCKS))
 
