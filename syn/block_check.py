@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Checks that every black box of the top netlist matches the block synthesized on its own."""
+"""Checks every black box of the top netlist against its own block and writes the netlist for OpenSTA."""
 
 import re
 import sys
@@ -138,6 +138,15 @@ def check_block(name, params, netlist, top_rtlil, top_netlist, log_text):
     return len(instances), len(block_ports), modules
 
 
+def strip_parameters(text, name, count):
+    """Top netlist for OpenSTA, whose reader takes no parameter list on an instance."""
+    pattern = re.compile(rf"^(\s*\\?{re.escape(name)}) #\(\n(?:[^\n]*\n)*?\s*\) ", re.M)
+    stripped, replaced = pattern.subn(r"\1 ", text)
+    if replaced != count:
+        raise CheckError(f"{replaced} of the {count} instances of {name} lost their parameter list")
+    return stripped
+
+
 def main():
     if len(sys.argv) < 6 or (len(sys.argv) - 3) % 3:
         print("usage: block_check.py <top results> <top reports> (<module> <parameters> <netlist>)...",
@@ -165,9 +174,11 @@ def main():
                     raise CheckError(f"module {module} is defined by {owners[module]} and {name}")
                 owners[module] = name
             lines.append(f"block {name} instances {count} ports {port_count} parameters {params or '-'}")
+            top_netlist_text = strip_parameters(top_netlist_text, name, count)
     except (OSError, CheckError) as error:
         print(f"block check: {error}", file=sys.stderr)
         return 1
+    (results / "cbp_top_sta.v").write_text(top_netlist_text)
     (reports / "cbp_block_check.txt").write_text("\n".join(lines) + "\n")
     print("\n".join(lines))
     return 0

@@ -53,7 +53,7 @@ synth: synth-top $(addprefix synth-block-,$(SYN_BLOCKS))
 	  $(foreach block,$(SYN_BLOCKS),$(block) "$(SYN_PARAMS_$(block))" \
 	    $(call SYN_RESULTS,$(call SYN_BLOCK_NAME,$(block)))/1_2_yosys.v)
 	$(SYN_CAPPED) CBP_VARS=$(SYN_WORK)/objects/asap7/cbp/base/vars.tcl CBP_TOP=cbp_top \
-	  CBP_NETLISTS="$(SYN_TOP_NETLIST) $(SYN_BLOCK_NETLISTS)" CBP_REPORTS=$(call SYN_REPORTS,cbp) \
+	  CBP_NETLISTS="$(call SYN_RESULTS,cbp)/cbp_top_sta.v $(SYN_BLOCK_NETLISTS)" CBP_REPORTS=$(call SYN_REPORTS,cbp) \
 	  sta -no_splash -exit syn/sta.tcl > $(SYN_WORK)/logs/asap7/cbp/base/cbp_sta.log 2>&1 \
 	  || { tail -n 20 $(SYN_WORK)/logs/asap7/cbp/base/cbp_sta.log; exit 1; }
 	$(SYN_LINK_CHECK) $(SYN_WORK)/logs/asap7/cbp/base/cbp_sta.log
