@@ -126,6 +126,7 @@ def timing_figures(text):
     figures = {}
     classes = {}
     paths = {"setup": [], "hold": []}
+    failing = []
     ended = False
     for line in text.splitlines():
         fields = line.split()
@@ -135,6 +136,9 @@ def timing_figures(text):
             figures[fields[0]] = fields[1]
         elif fields[0] == "class" and len(fields) == 4 and fields[2] in ("setup", "hold"):
             classes[(fields[1], fields[2])] = None if fields[3] == "none" else float(fields[3])
+        elif fields[0] == "failing" and len(fields) == 10:
+            failing.append((fields[1], fields[2], int(fields[3]), float(fields[5]),
+                            int(fields[6]), fields[7], fields[8], fields[9]))
         elif fields[0] in paths and len(fields) == 6:
             paths[fields[0]].append((float(fields[1]), int(fields[2]), fields[3], fields[4],
                                      fields[5]))
@@ -155,7 +159,10 @@ def timing_figures(text):
         raise ReportError("no timing paths in the timing summary")
     for kind in paths:
         paths[kind].sort(key=lambda path: path[0])
-    return figures, classes, paths
+    failing.sort(key=lambda pair: pair[3])
+    if sum(pair[2] for pair in failing) != int(figures["failing_endpoints"]):
+        raise ReportError("failing endpoints by unit pair do not add up to the failing endpoints")
+    return figures, classes, paths, failing
 
 
 def block_figures(top_types, blocks):
@@ -181,7 +188,7 @@ def main():
         text = read(reports / "synth_stat.txt")
         cells, area, macros, modules, top_types = synth_figures(text, top)
         blocks = block_figures(top_types, block_args)
-        figures, classes, paths = timing_figures(read(reports / "cbp_sta_summary.txt"))
+        figures, classes, paths, failing = timing_figures(read(reports / "cbp_sta_summary.txt"))
 
         # Black boxes are replaced by their own cells, area and macros
         for name, count, block_cells, block_area, block_macros, block_modules in blocks:
@@ -226,6 +233,12 @@ def main():
         print(f"{'module':<48} {'instances':>9} {'cells each':>10} {'area each':>10}")
         for name, count, module_cells, module_area in modules:
             print(f"{name[:48]:<48} {count:>9} {module_cells:>10} {module_area:>10.1f}")
+    if failing:
+        print()
+        print("failing setup endpoints by the units of their start and end")
+        print(f"{'start unit':<28} {'end unit':<28} {'endpoints':>9} {'worst (ps)':>10} {'cells':>5}")
+        for start_unit, end_unit, count, slack, path_cells, _, _, _ in failing:
+            print(f"{start_unit[:28]:<28} {end_unit[:28]:<28} {count:>9} {slack:>10.1f} {path_cells:>5}")
     for kind in ("setup", "hold"):
         print()
         print(f"worst {kind} paths")

@@ -116,6 +116,41 @@ report_checks -path_delay max -group_path_count $report_count \
   -endpoint_path_count 1 -sort_by_slack -fields {fanout cap slew} -digits 1 \
   > $reports/cbp_sta_paths.txt
 
+# Failing endpoints by the units of their start and end, with the worst path of each pair
+proc pin_unit {pin} {
+  set name [get_full_name $pin]
+  set slash [string last / $name]
+  if {$slash < 0} {
+    return port
+  }
+  return [cell_unit [string range $name 0 [expr {$slash - 1}]]]
+}
+
+set failing [find_timing_paths -path_delay max -slack_max 0 \
+  -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
+set pairs {}
+foreach path_end $failing {
+  set pair "[pin_unit [get_property $path_end startpoint]] [pin_unit [get_property $path_end endpoint]]"
+  if {![dict exists $pairs $pair]} {
+    dict set pairs $pair [list 0 $path_end]
+  }
+  dict set pairs $pair [list [expr {[lindex [dict get $pairs $pair] 0] + 1}] \
+    [lindex [dict get $pairs $pair] 1]]
+}
+set worst_ends {}
+dict for {pair entry} $pairs {
+  lassign $entry count path_end
+  puts $summary "failing $pair $count [path_line setup $path_end]"
+  lappend worst_ends [get_property $path_end endpoint]
+}
+
+# Every report invalidates the path ends found before it, so only endpoint pins are kept
+set failing_file $reports/cbp_sta_failing.txt
+close [open $failing_file w]
+foreach endpoint $worst_ends {
+  report_checks -path_delay max -to $endpoint -fields {fanout cap slew} -digits 1 >> $failing_file
+}
+
 # Register to register, last because it cuts every port path
 if {[llength $inputs] > 0} {
   set_false_path -from $inputs
