@@ -24,8 +24,8 @@ if {[llength [get_ports -quiet rst_n]] > 0} {
   set_false_path -from [get_ports rst_n]
 }
 
-# Port paths are picked by their ports. Filters on every register pin would slow the search
-# down several times over, so register paths are classed from the worst endpoints instead.
+# Port paths are picked by their ports, because filters on every register pin slow the search
+# down several times over. Register paths are timed last, with the port paths cut.
 set inputs [delete_from_list [all_inputs] [get_ports -quiet {clk rst_n}]]
 set outputs [all_outputs]
 
@@ -128,19 +128,18 @@ proc pin_unit {pin} {
 
 set failing [find_timing_paths -path_delay max -slack_max 0 \
   -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
-set pairs {}
+set counts {}
+set worst_of_pair {}
 foreach path_end $failing {
   set pair "[pin_unit [get_property $path_end startpoint]] [pin_unit [get_property $path_end endpoint]]"
-  if {![dict exists $pairs $pair]} {
-    dict set pairs $pair [list 0 $path_end]
+  dict incr counts $pair
+  if {![dict exists $worst_of_pair $pair]} {
+    dict set worst_of_pair $pair $path_end
   }
-  dict set pairs $pair [list [expr {[lindex [dict get $pairs $pair] 0] + 1}] \
-    [lindex [dict get $pairs $pair] 1]]
 }
 set worst_ends {}
-dict for {pair entry} $pairs {
-  lassign $entry count path_end
-  puts $summary "failing $pair $count [path_line setup $path_end]"
+dict for {pair path_end} $worst_of_pair {
+  puts $summary "failing $pair [dict get $counts $pair] [path_line setup $path_end]"
   lappend worst_ends [get_property $path_end endpoint]
 }
 
