@@ -395,6 +395,10 @@ def write_case(folder, defn, build):
         # the swap cases load both banks and script the swaps themselves
         from . import swap_cases
         return swap_cases.write_case(folder, defn, build)
+    if defn.get("host") == "soak":
+        # random soak runs draw their whole stimulus from the seed
+        from . import soak_cases
+        return soak_cases.write_case(folder, defn, build)
     if "steps" in defn:
         # cases built from steps cut their traffic by resets
         from .reset_cases import write_steps_case
