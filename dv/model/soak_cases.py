@@ -80,6 +80,13 @@ class SoakSystem(banks.SwapSystem):
         self.drain = cm.drain_bounds(post_ready)
         self.packet_times = HandoffLog(self)
 
+    def arrival_of(self, k, pkt, present, tready_from):
+        # the host writes as soon as the beat is parked, so a first beat that would also wait
+        # for s_syn_tready misses the write response
+        if self.parks.get(k) == 0 and tready_from > present:
+            raise cm.AmbiguousTiming(f"parked first beat of packet {k} is held off")
+        return super().arrival_of(k, pkt, present, tready_from)
+
     def _run_event(self, event, when):
         kind = event["kind"]
         if kind == "write":
