@@ -299,6 +299,164 @@ Reset
      - every ``reset_*`` case that takes an access after its resets (``reset_idle``,
        ``reset_mid_packet``, ``reset_mid_load``, ``reset_sweep`` and others)
 
+Soak runs
+---------
+
+Each directed case aims at one feature. The soak cases (``soak_*``) instead run a long random
+session from a fixed seed, so that features meet in ways no directed case planned. A definition
+gives only the seed, the mode and a few knobs, and ``dv/model/soak_cases.py`` draws everything
+else from the seed: the code of each bank and slot, table variants, settings, syndromes, host
+commands and resets. A case is therefore fixed by its definition file, and we commit no
+separate seed files.
+
+Every bank and slot keeps one code for the whole run, because the testbench checks ``He = s``
+against one code file per bank and slot. The codes come from ``gb_max``, ``irregular``,
+``gb_small``, ``lp_z17``, ``gb_z63``, ``gb_three_beat`` and ``one_row``. Each load draws a new
+table of that code with its own priors, leg strengths, column map and ordering (spread or with a
+conflict in every beat), and some loads carry a bad CRC.
+
+A batch of traffic sends 3 to 12 syndromes to both slots. They mix random errors at 0.4 % to
+2 %, heavy errors that do not converge, all-zero syndromes with and without junk in the idle
+lanes, packets of 1, 6, 11, 13 or 20 beats, packets whose ``tuser`` changes, and skipped
+sequence numbers. The gaps between packets range from none to 900 cycles. Before a batch a few
+settings are written, some of them outside the stored range (``ITER_NEXT`` = 0, ``LEGS`` = 15,
+``SOLUTIONS`` = 12, ``ALPHA`` = 31, ``QUEUE_SHARE`` = 0), and ``IRQ_ENABLE`` gets a random
+value. After the batch the host reads every counter, ``ERROR``, ``TAG_STATUS`` and the settings,
+checks ``irq`` against ``ERROR & IRQ_ENABLE``, and now and then clears some ``ERROR`` bits or all
+counters. Between batches it may load a table into the inactive bank and swap, or ask for a swap
+that must be refused.
+
+The two modes differ in what the model can time exactly.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 36 20
+
+   * - mode
+     - sinks
+     - host commands during traffic
+     - resets
+   * - ``exact``
+     - ``m_cor_tready`` high, or low in one window of every batch (``cor_stall``), and the
+       export sink ready in ``post_ready`` percent of cycles
+     - settings writes (``BUDGET`` included), swaps at a set cycle or in the cycle of a chosen
+       syndrome beat, loads into the inactive bank that wait out its hold-off, ``STATUS``
+       reads; most are aimed at a last beat, a decode start, a stop or a handoff
+     - in a ``reset_rate`` share of the batches, at a random cycle or at a phase of a decode
+       (the phases of ``reset_sweep``)
+   * - ``backpressure``
+     - both sinks ready in ``cor_ready`` and ``post_ready`` percent of cycles
+     - in some batches the active table of one slot is loaded into the inactive bank and a swap
+       follows, with every syndrome of the batch on that slot, so both bindings decode alike
+     - after a batch, in a ``reset_rate`` share of them
+
+In the ``exact`` mode every status field, decode start, pass start, hard decision and export is
+compared with the model. A draw that the model cannot time exactly (a last beat inside the
+window of a register write, a swap whose outcome depends on the register port's response time, an
+export that may end on either side of a reset) is thrown away and drawn again from the same
+random stream. In the ``backpressure`` mode ``BUDGET`` stays at 65535 so that no deadline
+decision depends on timing. CYCLES and LATE are then checked against the age the testbench
+measures, EXPORT_SKIPPED is left open and an export is expected exactly when its status beat
+has EXPORT_SKIPPED clear, and the BANK bit is left open in a batch with a swap.
+
+.. list-table:: Definition keys
+   :header-rows: 1
+
+   * - key
+     - meaning
+   * - ``host``
+     - ``soak``
+   * - ``seed``
+     - seed of the whole run and of the testbench's backpressure
+   * - ``mode``
+     - ``exact`` or ``backpressure``
+   * - ``batches``
+     - number of batches, 6 unless given
+   * - ``cor_ready``, ``post_ready``
+     - percent of cycles with ``m_cor_tready`` or ``m_post_tready`` high, or ``always``
+   * - ``cor_stall``
+     - first traffic cycle and length of the ``m_cor_tready`` window of every batch
+       (``exact`` only)
+   * - ``reset_rate``
+     - share of batches that end in a reset, 0.3 in ``exact`` and 0.2 in ``backpressure``
+   * - ``codes``
+     - optional subset of the code list above
+
+.. list-table:: Soak cases
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - case
+     - mode and knobs
+     - result
+   * - ``soak_export_101``
+     - ``exact``, 10 batches, exports ready in 40 % of cycles
+     - known failure on the default build, see below
+   * - ``soak_stall_100``, ``soak_stall_102``
+     - ``exact``, 10 batches, ``m_cor_tready`` low in traffic cycles 300 to 999, exports ready
+       in 60 % of cycles
+     - pass
+   * - ``soak_reset_200``, ``soak_reset_212``
+     - ``exact``, 12 batches, exports ready in 35 % of cycles, a reset in half the batches
+     - pass
+   * - ``soak_reset_208``
+     - as ``soak_reset_200``
+     - known failure on the default build, see below
+   * - ``soak_long_stall_201``
+     - ``exact``, 12 batches, ``m_cor_tready`` low in traffic cycles 100 to 1,599
+     - pass
+   * - ``soak_exact_203``
+     - ``exact``, 12 batches, both sinks always ready
+     - pass
+   * - ``soak_backpressure_100``
+     - ``backpressure``, 10 batches, ``m_cor_tready`` in 25 % and ``m_post_tready`` in 15 % of
+       cycles
+     - pass
+   * - ``soak_backpressure_202``
+     - ``backpressure``, 12 batches, ``m_cor_tready`` in 10 % and ``m_post_tready`` in 50 % of
+       cycles
+     - pass
+   * - ``queue_seen_next_decision``
+     - the reduction of the ``soak_export_101`` failure, a standard definition
+     - known failure on both builds, see below
+
+We ran more seeds than these before choosing them (seeds 10 to 29, 100 to 123, 200 to 239 and
+300 to 329 of the four variants above), and kept every seed whose first failure was new, plus
+one seed of each variant that passes.
+
+What the soak runs found
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - found by
+     - finding
+     - state
+   * - ``soak_export_101``, ``soak_reset_208``, ``queue_seen_next_decision``
+     - The bound checker assertion ``iteration_within_deadline`` (``cbp_iter_ctrl_chk``) fires
+       when the last beat of a syndrome that needs decoding is accepted in cycle ``y − 1`` and
+       the iteration decision of the decode in flight falls in cycle ``y``. The specification
+       says that this syndrome is first seen by the next decision, so the iteration is allowed.
+       The model allows it, and a build without the checkers matches the model in every pass
+       start, hard decision, correction and status beat of both cases, so the checker is
+       wrong, not the controller.
+     - open, in ``dv/known_failures.txt``
+   * - ``soak_stall_100``, ``soak_stall_102``
+     - The swap model (``dv/model/banks.py``) ended the bank reference of an all-zero or
+       rejected syndrome at ``d0 + 1``. The specification keeps it until the correction is
+       handed over, which comes later when the egress is still busy with earlier corrections.
+       The model then expected ``HOLD_OFF`` clear in a ``STATUS`` read and the first beat of a
+       held-off image 11 cycles early. The design follows the specification.
+     - fixed in the soak generator, which ends every reference at its handoff. The directed
+       swap cases still use the old rule.
+   * - ``soak_reset_212``
+     - A first syndrome beat parked for a swap write was also held off by a full ingress, so
+       the write response came before the port was ready. This is a limit of the testbench's
+       parked beats, not of the design.
+     - fixed in the soak generator, which draws such a batch again
+
 Running
 -------
 
