@@ -393,36 +393,39 @@ has EXPORT_SKIPPED clear, and the BANK bit is left open in a batch with a swap.
      - ``exact``, 10 batches, exports ready in 40 % of cycles
      - known failure on the default build, see below
    * - ``soak_stall_100``, ``soak_stall_102``
-     - ``exact``, 10 batches, ``m_cor_tready`` low in traffic cycles 300 to 999, exports ready
+     - ``exact``, 24 batches, ``m_cor_tready`` low in traffic cycles 300 to 999, exports ready
        in 60 % of cycles
      - pass
    * - ``soak_reset_200``, ``soak_reset_212``
-     - ``exact``, 12 batches, exports ready in 35 % of cycles, a reset in half the batches
+     - ``exact``, 24 batches, exports ready in 35 % of cycles, a reset in half the batches
      - pass
    * - ``soak_reset_208``
-     - as ``soak_reset_200``
+     - ``exact``, 12 batches, exports ready in 35 % of cycles, a reset in half the batches
      - known failure on the default build, see below
    * - ``soak_long_stall_201``
-     - ``exact``, 12 batches, ``m_cor_tready`` low in traffic cycles 100 to 1,599
+     - ``exact``, 24 batches, ``m_cor_tready`` low in traffic cycles 100 to 1,599
      - pass
    * - ``soak_exact_203``
-     - ``exact``, 12 batches, both sinks always ready
+     - ``exact``, 24 batches, both sinks always ready
      - pass
    * - ``soak_backpressure_100``
-     - ``backpressure``, 10 batches, ``m_cor_tready`` in 25 % and ``m_post_tready`` in 15 % of
+     - ``backpressure``, 24 batches, ``m_cor_tready`` in 25 % and ``m_post_tready`` in 15 % of
        cycles
      - pass
    * - ``soak_backpressure_202``
-     - ``backpressure``, 12 batches, ``m_cor_tready`` in 10 % and ``m_post_tready`` in 50 % of
+     - ``backpressure``, 24 batches, ``m_cor_tready`` in 10 % and ``m_post_tready`` in 50 % of
        cycles
      - pass
    * - ``queue_seen_next_decision``
      - the reduction of the ``soak_export_101`` failure, a standard definition
      - known failure on both builds, see below
 
-We ran more seeds than these before choosing them (seeds 10 to 29, 100 to 123, 200 to 239 and
-300 to 329 of the four variants above), and kept every seed whose first failure was new, plus
-one seed of each variant that passes.
+Before choosing these we ran about 170 other soak runs: seeds 10 to 29, 100 to 110 and 200 to
+225 on both builds, and seeds 300 to 329 and 400 to 419 on a default build compiled without the
+bound checkers, so that a checker stop could not hide a later disagreement. We kept every seed
+whose failure was new and one passing seed of each variant. A kept seed that found a fault of
+the model or of the generator passes now, and ``soak_reset_212`` draws a different stimulus
+from the one that failed, because the generator has changed since.
 
 What the soak runs found
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -450,7 +453,15 @@ What the soak runs found
        The model then expected ``HOLD_OFF`` clear in a ``STATUS`` read and the first beat of a
        held-off image 11 cycles early. The design follows the specification.
      - fixed in the soak generator, which ends every reference at its handoff. The directed
-       swap cases still use the old rule.
+       swap cases still use the old rule, and on the default build they come out the same
+       with the new one.
+   * - ``soak_exact_203``
+     - The swap model shows ``STATUS.QUEUED`` only for a syndrome that waits past ``a + 1``.
+       The ingress holds every syndrome until its decode start ``d0`` and drops
+       ``s_syn_tready`` until then, also when ``d0 = a + 1``, so ``QUEUED`` is set in that
+       cycle too. The design sets it, and a ``STATUS`` read next to such a decode start
+       failed.
+     - fixed in the soak generator, which counts that cycle
    * - ``soak_reset_212``
      - A first syndrome beat parked for a swap write was also held off by a full ingress, so
        the write response came before the port was ready. This is a limit of the testbench's

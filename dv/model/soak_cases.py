@@ -1,4 +1,4 @@
-"""Soak cases: long random runs on one seed that mix codes, slots, loads, swaps, settings, backpressure and resets."""
+"""Soak cases: long random runs drawn from one seed."""
 
 import copy
 import functools
@@ -21,6 +21,7 @@ GAPS = [0, 0, 0, 1, 2, 5, 20, 60, 200, 500, 900]
 
 CONTROL_SWAP = 1
 CONTROL_CLEAR = 2
+STATUS_QUEUED = 4
 ERROR_BITS = ["swap_refused", "table", "tag", "seq_gap", "late", "export_skip"]
 ALL_ERRORS = (1 << len(ERROR_BITS)) - 1
 
@@ -48,9 +49,9 @@ def layout_of(code_name, slot, layout, seed):
 
 
 class HandoffLog(list):
-    """Packet times that also end each bank reference at its handoff. A queued all-zero or
-    rejected syndrome refers to its bank until its correction is handed over, which can be
-    well after d0 + 1 while the egress is busy; the swap model ends it at d0 + 1."""
+    """Packet times that also end each bank reference at its handoff. The swap model ends the
+    reference of an all-zero or rejected syndrome at d0 + 1, but it lasts until the correction
+    is handed over, which comes later while the egress is busy."""
 
     def __init__(self, system):
         super().__init__()
@@ -79,6 +80,22 @@ class SoakSystem(banks.SwapSystem):
         self.make_table = make_table
         self.drain = cm.drain_bounds(post_ready)
         self.packet_times = HandoffLog(self)
+
+    def status_read(self, window, margin=2):
+        """STATUS as the swap model reads it, but with QUEUED set in the decode start cycle of
+        every syndrome. The ingress still holds a syndrome in its cycle d0, also when d0 is
+        a + 1, and the swap model leaves that cycle out for a syndrome that never waited."""
+        value, mask = super().status_read(window, margin)
+        lo, hi = window[0] - margin, window[1] + margin
+        queued = [(a + 1, d0) for a, d0, _ in self.packet_times]
+        value &= ~(1 << STATUS_QUEUED)
+        mask &= ~(1 << STATUS_QUEUED)
+        if any(first <= lo and hi <= last for first, last in queued):
+            value |= 1 << STATUS_QUEUED
+            mask |= 1 << STATUS_QUEUED
+        elif all(hi < first or last < lo for first, last in queued):
+            mask |= 1 << STATUS_QUEUED
+        return value, mask
 
     def arrival_of(self, k, pkt, present, tready_from):
         # the host writes as soon as the beat is parked, so a first beat that would also wait
@@ -154,7 +171,6 @@ class Soak:
         self.errors = dict.fromkeys(ERROR_BITS, False)
         self.irq_enable = 0
         self.last_tag = 0
-        self.seq_after_reset = True
 
     @property
     def stored(self):
@@ -170,8 +186,8 @@ class Soak:
         code_name = self.codes[(bank, slot)]
         layout = LAYOUTS[int(rng.integers(len(LAYOUTS)))]
         code, (colmap, ordering) = layout_of(code_name, slot, layout, int(rng.integers(2)))
-        spec = {"prior": PRIORS[int(rng.integers(len(PRIORS)))]}
-        base, junk = cases.make_priors(spec["prior"], rng)
+        prior = PRIORS[int(rng.integers(len(PRIORS)))]
+        base, junk = cases.make_priors(prior, rng)
         used = np.zeros(tables.QUBITS, bool).reshape(24, 64)
         used[:code.nb, :code.z] = True
         used = used.reshape(-1)
@@ -386,7 +402,7 @@ class Soak:
 
     def batch_exact(self):
         rng = self.rng
-        for attempt in range(DRAW_TRIES):
+        for _ in range(DRAW_TRIES):
             checkpoint = (copy.deepcopy(self.state), self.variants, dict(self.images))
             try:
                 plan = self.draw_exact_batch()
