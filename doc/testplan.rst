@@ -409,16 +409,24 @@ has EXPORT_SKIPPED clear, and the BANK bit is left open in a batch with a swap.
      - ``exact``, 24 batches, both sinks always ready
      - pass
    * - ``soak_backpressure_100``
-     - ``backpressure``, 24 batches, ``m_cor_tready`` in 25 % and ``m_post_tready`` in 15 % of
+     - ``backpressure``, 12 batches, ``m_cor_tready`` in 25 % and ``m_post_tready`` in 15 % of
        cycles
      - pass
    * - ``soak_backpressure_202``
-     - ``backpressure``, 24 batches, ``m_cor_tready`` in 10 % and ``m_post_tready`` in 50 % of
+     - ``backpressure``, 10 batches, ``m_cor_tready`` in 10 % and ``m_post_tready`` in 50 % of
        cycles
      - pass
    * - ``queue_seen_next_decision``
      - the reduction of the ``soak_export_101`` failure, a standard definition
      - known failure on both builds, see below
+
+Each case runs in at most two minutes on one core per build. The longest, measured by
+``python3 dv/run_tests.py --cases "soak_*,queue_seen_next_decision" --builds "default minimal"
+-j 2 --no-units`` (the Verilator ``cpu`` line in ``build/tb/logs``), are ``soak_stall_102`` on
+the minimal build (56 s) and ``soak_long_stall_201`` (42 s). The testbench's wait at the end of
+a batch scans every expected line in every cycle, so a run slows down as it grows, and the
+backpressure cases, which spend most of their cycles in that wait, are kept to 10 and 12
+batches. At 24 batches ``soak_backpressure_202`` took 200 s.
 
 Before choosing these we ran about 170 other soak runs: seeds 10 to 29, 100 to 110 and 200 to
 225 on both builds, and seeds 300 to 329 and 400 to 419 on a default build compiled without the
