@@ -426,11 +426,12 @@ Each case runs in at most two minutes on one core per build. The longest, measur
 the minimal build (56 s) and ``soak_long_stall_201`` (42 s). The testbench's wait at the end of
 a batch scans every expected line in every cycle, so a run slows down as it grows, and the
 backpressure cases, which spend most of their cycles in that wait, are kept to 10 and 12
-batches. At 24 batches ``soak_backpressure_202`` took 200 s.
+batches. At 24 batches ``soak_backpressure_202`` took 200 s on the default build.
 
-Before choosing these we ran about 170 other soak runs: seeds 10 to 29, 100 to 110 and 200 to
-225 on both builds, and seeds 300 to 329 and 400 to 419 on a default build compiled without the
-bound checkers, so that a checker stop could not hide a later disagreement. We kept every seed
+Before choosing these we ran about 140 other soak runs: seeds 10 to 21 and 100 to 105 on both
+builds, seeds 200 to 225 on one build each, and seeds 300 to 329 and 400 to 415 on a default
+build compiled without the bound checkers, so that a checker stop could not hide a later
+disagreement. All of the runs without the checkers passed. We kept every seed
 whose failure was new and one passing seed of each variant. A kept seed that found a fault of
 the model or of the generator passes now, and ``soak_reset_212`` draws a different stimulus
 from the one that failed, because the generator has changed since.
@@ -450,9 +451,9 @@ What the soak runs found
        when the last beat of a syndrome that needs decoding is accepted in cycle ``y − 1`` and
        the iteration decision of the decode in flight falls in cycle ``y``. The specification
        says that this syndrome is first seen by the next decision, so the iteration is allowed.
-       The model allows it, and a build without the checkers matches the model in every pass
-       start, hard decision, correction and status beat of both cases, so the checker is
-       wrong, not the controller.
+       The model allows it, and a default build without the checkers matches the model in
+       every pass start, hard decision, correction and status beat of all three cases, so the
+       checker is wrong, not the controller.
      - open, in ``dv/known_failures.txt``
    * - ``soak_stall_100``, ``soak_stall_102``
      - The swap model (``dv/model/banks.py``) ended the bank reference of an all-zero or
