@@ -423,13 +423,13 @@ has EXPORT_SKIPPED clear, and the BANK bit is left open in a batch with a swap.
 Each case runs in at most two minutes on one core per build. The longest, measured by
 ``python3 dv/run_tests.py --cases "soak_*,queue_seen_next_decision" --builds "default minimal"
 -j 2 --no-units`` (the Verilator ``cpu`` line in ``build/tb/logs``), are ``soak_stall_102`` on
-the minimal build (56 s) and ``soak_long_stall_201`` (42 s). The testbench's wait at the end of
+the minimal build (55 s) and ``soak_long_stall_201`` on the default build (48 s). The testbench's wait at the end of
 a batch scans every expected line in every cycle, so a run slows down as it grows, and the
 backpressure cases, which spend most of their cycles in that wait, are kept to 10 and 12
 batches. At 24 batches ``soak_backpressure_202`` took 200 s on the default build.
 
-Before choosing these we ran about 140 other soak runs: seeds 10 to 21 and 100 to 105 on both
-builds, seeds 200 to 225 on one build each, and seeds 300 to 329 and 400 to 415 on a default
+Before choosing these we ran about 150 other soak runs: seeds 10 to 21 and 100 to 105 on both
+builds, seeds 200 to 225 on one build each, and seeds 300 to 329 and 400 to 419 on a default
 build compiled without the bound checkers, so that a checker stop could not hide a later
 disagreement. All of the runs without the checkers passed. We kept every seed
 whose failure was new and one passing seed of each variant. A kept seed that found a fault of
