@@ -1,6 +1,7 @@
 rtl/chk/cbp_bank_mgr_chk.sv
 rtl/chk/cbp_cn_array_chk.sv
 rtl/chk/cbp_colmap_chk.sv
+rtl/chk/cbp_prior_read_chk.sv
 rtl/chk/cbp_csr_chk.sv
 rtl/chk/cbp_egress_chk.sv
 rtl/chk/cbp_ingress_chk.sv
@@ -14,6 +15,7 @@ rtl/chk/cbp_top_chk.sv
 rtl/chk/cbp_bank_mgr_bind.sv
 rtl/chk/cbp_cn_array_bind.sv
 rtl/chk/cbp_colmap_bind.sv
+rtl/chk/cbp_prior_read_bind.sv
 rtl/chk/cbp_csr_bind.sv
 rtl/chk/cbp_egress_bind.sv
 rtl/chk/cbp_ingress_bind.sv

@@ -187,6 +187,23 @@ module cbp_bank_mgr
     end
   end
 
+  // Context copy next to the prior and strength RAMs
+  // The controller's context flop would otherwise drive the address of all 32 RAMs across two
+  // units. The decode's bank and slot never change in the cycle before a read, so a copy one
+  // cycle late addresses the same words.
+  logic rd_bank_q;
+  logic rd_slot_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_bank_q <= 1'b0;
+      rd_slot_q <= 1'b0;
+    end else begin
+      rd_bank_q <= prior.rd_bank;
+      rd_slot_q <= prior.rd_slot;
+    end
+  end
+
   // Prior and strength RAMs, one per table bank and column bank
   logic [BANKS-1:0][SLOTS-1:0][PRIOR_WORD_W-1:0] prior_rdata;
   logic [SLOTS-1:0] rd_pending;
@@ -201,8 +218,8 @@ module cbp_bank_mgr
           .WIDTH(PRIOR_WORD_W)
       ) u_prior_ram (
           .clk(clk),
-          .re(prior.rd_valid[k] && prior.rd_bank == 1'(b)),
-          .raddr({prior.rd_slot, prior.rd_word[k]}),
+          .re(prior.rd_valid[k] && rd_bank_q == 1'(b)),
+          .raddr({rd_slot_q, prior.rd_word[k]}),
           .rdata(prior_rdata[b][k]),
           .we(prior_we && load_bank == 1'(b) && prior_col_bank == BANK_W'(k)),
           .waddr(prior_addr),
@@ -219,10 +236,10 @@ module cbp_bank_mgr
       rd_pending_bank <= 1'b0;
     end else begin
       rd_pending <= prior.rd_valid;
-      if (|prior.rd_valid) rd_pending_bank <= prior.rd_bank;
+      if (|prior.rd_valid) rd_pending_bank <= rd_bank_q;
       for (int k = 0; k < SLOTS; k++) begin
         rd_mapped[k] <= prior.rd_word[k] < WORD_W'(BANK_WORDS) &&
-            colmap[prior.rd_bank][prior.rd_slot].col_of[k][prior.rd_word[k]].valid;
+            colmap[rd_bank_q][rd_slot_q].col_of[k][prior.rd_word[k]].valid;
       end
     end
   end
@@ -252,8 +269,8 @@ module cbp_bank_mgr
             .WIDTH(STR_WORD_W)
         ) u_str_ram (
             .clk(clk),
-            .re(prior.rd_valid[k] && prior.rd_bank == 1'(b)),
-            .raddr({prior.rd_slot, prior.rd_leg[k], prior.rd_word[k]}),
+            .re(prior.rd_valid[k] && rd_bank_q == 1'(b)),
+            .raddr({rd_slot_q, prior.rd_leg[k], prior.rd_word[k]}),
             .rdata(str_rdata[b][k]),
             .we(str_we && load_bank == 1'(b) && str_col_bank == BANK_W'(k)),
             .waddr(str_addr),

@@ -1,0 +1,8 @@
+// Binds the prior read checker into every cbp_bank_mgr
+bind cbp_bank_mgr cbp_prior_read_chk u_prior_read_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rd_valid(prior.rd_valid),
+    .rd_bank(prior.rd_bank),
+    .rd_slot(prior.rd_slot)
+);
