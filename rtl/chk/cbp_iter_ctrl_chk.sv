@@ -41,6 +41,9 @@ module cbp_iter_ctrl_chk
   cycle_t                    rows_ready_at;
   logic                      rows_were_issued;
   logic                      queue_needs;
+  logic                      queue_seen_q;
+  logic                      queue_counts;
+  logic                      restart_allowed;
   logic signed [       18:0] own_room;
   logic signed [       18:0] queue_room;
   logic                      open_allowed;
@@ -80,13 +83,19 @@ module cbp_iter_ctrl_chk
 
   // Deadline rules, from the captured budget, the decode age and the queued syndrome
   assign queue_needs = syn.valid && !syn.job.all_zero && !syn.job.rejected;
+
+  // A decision counts a syndrome only if it was already queued in the cycle before, so one whose
+  // last beat was accepted in the cycle before the decision is left to the next decision.
+  assign queue_counts = queue_needs && queue_seen_q;
   assign own_room = ((budget_q >= 16'(RESERVE)) ? 19'(budget_q) - 19'(RESERVE) : '0) - 19'(age_q);
   assign queue_room = 19'(syn.job.settings.budget) - 19'(RESERVE)
       - 19'(syn.job.settings.queue_share)
       - 19'(syn.age);
   assign open_allowed = (own_room >= 19'(OPEN_WORST))
-      && (!queue_needs || queue_room >= 19'(OPEN_WORST));
+      && (!queue_counts || queue_room >= 19'(OPEN_WORST));
   assign iter_allowed = (own_room >= 19'(ITER_WORST))
+      && (!queue_counts || queue_room >= 19'(ITER_WORST));
+  assign restart_allowed = (own_room >= 19'(ITER_WORST))
       && (!queue_needs || queue_room >= 19'(ITER_WORST));
 
   always_ff @(posedge clk) begin
@@ -107,13 +116,15 @@ module cbp_iter_ctrl_chk
       age_q <= '0;
       budget_q <= '0;
       iter_allowed_q <= 1'b0;
+      queue_seen_q <= 1'b0;
       vn_seen_q <= 1'b0;
       epoch_count_q <= '0;
     end else begin
       now_q <= now_q + 1'b1;
       epoch_count_q <= epoch_expected + EPOCH_W'(syn.take || sel.stop);
       age_q <= age_inc(age_q);
-      iter_allowed_q <= iter_allowed;
+      iter_allowed_q <= restart_allowed;
+      queue_seen_q <= syn.valid && !syn.take;
       prev_valid_q <= cmd.cmd.valid;
       prev_pass_q <= cmd.cmd.pass;
       prev_last_q <= cmd.cmd.pass_last;
