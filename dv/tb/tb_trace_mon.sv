@@ -15,7 +15,7 @@ module tb_trace_mon
     input logic [ SEQ_W-1:0] dec_seq,
     input logic              pass_start,
     input logic              pass_kind,
-    input logic [ITER_W-1:0] pass_iter,
+    input logic [PASS_W-1:0] pass_iter,
     input logic              dec_stop
 );
 
@@ -24,6 +24,8 @@ module tb_trace_mon
   int unsigned seq;
   longint d0;
   tb_pkg::word_t lanes;
+  int unsigned vn_pass;
+  int unsigned fin_pass;
 
   // Idle lanes of the slot's code are left out, because the trace does not define them. The
   // bank comes from the model's expected status beat where the model gives it, because the two
@@ -61,6 +63,7 @@ module tb_trace_mon
         stopped = 0;
         seq = int'(dec_seq);
         d0 = tb_pkg::cycle;
+        vn_pass = 0;
         lanes = lane_mask_of(seq);
         if (tb_pkg::tc.exact_d0) begin
           if (!tb_pkg::tc.decode_start.exists(seq)) begin
@@ -78,6 +81,7 @@ module tb_trace_mon
 
       if (pass_start) begin
         key = tb_pkg::pass_key(seq, pass_kind == PASS_VN, int'(pass_iter));
+        if (pass_kind == PASS_VN) vn_pass = int'(pass_iter);
         if (!active || stopped) begin
           tb_pkg::fail($sformatf("pass %s started outside a decode", key));
         end else if (!tb_pkg::tc.pass_offset.exists(key)) begin
@@ -98,9 +102,13 @@ module tb_trace_mon
         stopped = 1;
       end
 
+      // The VN array only sees the low ITER_W bits of the pass number. We take the full number
+      // from the last VN pass start, which a finalize never lags by 2**ITER_W passes.
+      fin_pass = vn_pass - ((vn_pass - int'(fin_iter)) % (2 ** ITER_W));
+
       for (int k = 0; k < SLOTS; k++) begin
         if (fin_valid[k]) begin
-          key = tb_pkg::hd_key(seq, int'(fin_iter), int'(fin_col[k]));
+          key = tb_pkg::hd_key(seq, int'(fin_pass), int'(fin_col[k]));
           if (!active) begin
             tb_pkg::fail($sformatf("column %s finalized outside a decode", key));
           end else if (!tb_pkg::tc.hd.exists(key)) begin

@@ -45,6 +45,8 @@ package cbp_pkg;
   localparam int unsigned LEG_W = 3;
   localparam int unsigned LEGCNT_W = 4;
   localparam int unsigned ITER_W = 8;
+  // Pass numbers run past 255 with long caps, so they are kept wider than the command field
+  localparam int unsigned PASS_W = 12;
   localparam int unsigned EPOCH_W = 2;
   localparam int unsigned SEQ_W = 16;
   localparam int unsigned AGE_W = 16;

@@ -18,8 +18,6 @@ module cbp_iter_ctrl
           cbp_trace_if.ctrl trace
 );
 
-  // Pass numbers run past 255 with long caps, so they are kept wider than the command field
-  localparam int unsigned PASS_W = 12;
   localparam int unsigned WAIT_W = 4;
   localparam int unsigned TIMER_W = 3;
   localparam logic [WAIT_W-1:0] WAIT_OPEN = WAIT_W'(D_INIT - 2);
@@ -659,7 +657,7 @@ module cbp_iter_ctrl
   assign trace.dec_seq = syn.job.seq;
   assign trace.pass_start = commit;
   assign trace.pass_kind = cmd_q.pass;
-  assign trace.pass_iter = cmd_q.iter;
+  assign trace.pass_iter = cur_num_q;
   assign trace.dec_stop = stop;
 
 endmodule

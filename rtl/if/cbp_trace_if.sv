@@ -14,7 +14,7 @@ interface cbp_trace_if;
   logic [SEQ_W-1:0]                       dec_seq;
   logic                                   pass_start;
   logic                                   pass_kind;
-  logic [ITER_W-1:0]                      pass_iter;
+  logic [PASS_W-1:0]                      pass_iter;
   logic                                   dec_stop;
   // verilator lint_on UNUSEDSIGNAL
 
