@@ -106,8 +106,9 @@ module cbp_cn_array_chk
 
     ready_row_ordered :
     // The row state is written one cycle after its ready bit rises
-    assert property (@(posedge clk) disable iff (!rst_n)
-        row_ready[row] && $past(row_ready[row]) |-> rows_ordered[row])
+    assert property (@(posedge clk) disable iff (!rst_n) row_ready[row] && $past(
+        row_ready[row]
+    ) |-> rows_ordered[row])
     else $error("row %0d holds min1 above min2", row);
   end
 

@@ -86,7 +86,7 @@ module cbp_deadline
   always_comb begin
     queue_next_open_ok = 1'b1;
     queue_next_iter_ok = 1'b1;
-    queue_now_iter_ok = 1'b1;
+    queue_now_iter_ok  = 1'b1;
     if (queue_needs) begin
       if (queue_seen_q) begin
         queue_next_open_ok = queue_rem_q >= OPEN_NEXT;

@@ -423,24 +423,24 @@ module cbp_iter_ctrl
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q <= ST_IDLE;
-      seq_q <= SEQ_OFF;
-      wait_q <= '0;
-      beat_q <= '0;
-      sub_q <= 1'b0;
+      seq_q   <= SEQ_OFF;
+      wait_q  <= '0;
+      beat_q  <= '0;
+      sub_q   <= 1'b0;
       timer_q <= '0;
-      busy_q <= 1'b0;
+      busy_q  <= 1'b0;
       epoch_q <= '0;
-      cmd_q <= '0;
+      cmd_q   <= '0;
       sweep_q <= '0;
       first_q <= 1'b0;
     end else begin
       state_q <= state_d;
-      seq_q <= seq_d;
-      wait_q <= wait_d;
-      beat_q <= beat_d;
-      sub_q <= sub_d;
+      seq_q   <= seq_d;
+      wait_q  <= wait_d;
+      beat_q  <= beat_d;
+      sub_q   <= sub_d;
       timer_q <= timer_d;
-      cmd_q <= cmd_d;
+      cmd_q   <= cmd_d;
       sweep_q <= sweep_d;
       first_q <= start_pass && issue;
       if (take) begin

@@ -4,9 +4,9 @@ interface cbp_c2v_if;
 
   // The message store delays its own command copy; this one is kept for the checkers.
   // verilator lint_off UNUSEDSIGNAL
-  cbp_cmd_t                               cmd;
+  cbp_cmd_t                                  cmd;
   // verilator lint_on UNUSEDSIGNAL
-  logic [SLOTS-1:0][ZMAX-1:0][MSG_W-1:0]  c2v;
+  logic     [SLOTS-1:0][ZMAX-1:0][MSG_W-1:0] c2v;
 
   modport cn(output cmd, output c2v);
   modport msg(input cmd, input c2v);

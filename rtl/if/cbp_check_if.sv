@@ -2,11 +2,11 @@
 interface cbp_check_if;
   import cbp_pkg::*;
 
-  logic [MB_MAX-1:0]  row_ready;
+  logic [ MB_MAX-1:0] row_ready;
   logic               valid;
   // The controller matches checks by epoch; the pass number is kept for the checkers.
   // verilator lint_off UNUSEDSIGNAL
-  logic [ITER_W-1:0]  iter;
+  logic [ ITER_W-1:0] iter;
   // verilator lint_on UNUSEDSIGNAL
   logic [EPOCH_W-1:0] epoch;
   logic [UNSAT_W-1:0] unsat;

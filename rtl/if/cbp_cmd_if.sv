@@ -2,11 +2,11 @@
 interface cbp_cmd_if;
   import cbp_pkg::*;
 
-  cbp_cmd_t           cmd;
-  cbp_sweep_t         sweep;
-  logic [EPOCH_W-1:0] epoch;
-  cbp_ctx_t           ctx;
-  cbp_colmap_t        colmap;
+  cbp_cmd_t                  cmd;
+  cbp_sweep_t                sweep;
+  logic        [EPOCH_W-1:0] epoch;
+  cbp_ctx_t                  ctx;
+  cbp_colmap_t               colmap;
 
   modport ctrl(output cmd, output sweep, output epoch, output ctx, output colmap);
   modport unit(input cmd, input sweep, input epoch, input ctx, input colmap);

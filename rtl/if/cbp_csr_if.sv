@@ -2,36 +2,36 @@
 interface cbp_csr_if;
   import cbp_pkg::*;
 
-  cbp_settings_t        settings;
-  logic                 swap_req;
+  cbp_settings_t                        settings;
+  logic                                 swap_req;
 
-  logic                 swap_refused;
-  logic                 active_bank;
-  logic                 loading;
-  logic                 hold_off;
-  logic [1:0][1:0]      slot_valid;
-  logic [1:0][1:0][3:0] slot_code;
-  logic                 load_done;
-  logic [3:0]           load_code;
-  logic                 load_slot;
-  logic                 load_bank;
+  logic                                 swap_refused;
+  logic                                 active_bank;
+  logic                                 loading;
+  logic                                 hold_off;
+  logic          [       1:0][1:0]      slot_valid;
+  logic          [       1:0][1:0][3:0] slot_code;
+  logic                                 load_done;
+  logic          [       3:0]           load_code;
+  logic                                 load_slot;
+  logic                                 load_bank;
 
-  logic                 ev_syndrome;
-  logic                 ev_tag;
-  logic [2:0]           ev_tag_err;
-  logic                 ev_seq_gap;
-  logic                 queued;
+  logic                                 ev_syndrome;
+  logic                                 ev_tag;
+  logic          [       2:0]           ev_tag_err;
+  logic                                 ev_seq_gap;
+  logic                                 queued;
 
-  logic                 busy;
-  logic                 ev_cut_off;
-  logic                 ev_iterations;
-  logic [ITER_W-1:0]    ev_iterations_count;
+  logic                                 busy;
+  logic                                 ev_cut_off;
+  logic                                 ev_iterations;
+  logic          [ITER_W-1:0]           ev_iterations_count;
 
-  logic                 ev_correction;
-  logic                 ev_converged;
-  logic                 ev_rejected;
-  logic                 ev_late;
-  logic                 ev_export_skip;
+  logic                                 ev_correction;
+  logic                                 ev_converged;
+  logic                                 ev_rejected;
+  logic                                 ev_late;
+  logic                                 ev_export_skip;
 
   modport csr(
       output settings,

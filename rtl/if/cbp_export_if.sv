@@ -2,14 +2,14 @@
 interface cbp_export_if;
   import cbp_pkg::*;
 
-  logic                                   free;
-  logic                                   wr_valid;
-  logic [WORD_W-1:0]                      wr_word;
-  logic [SLOTS-1:0][ZMAX-1:0][POST_W-1:0] wr_data;
-  logic                                   commit;
-  logic [SEQ_W-1:0]                       commit_seq;
-  logic [COL_W-1:0]                       commit_nb;
-  cbp_place_t [NB_MAX-1:0]                commit_place;
+  logic                                          free;
+  logic                                          wr_valid;
+  logic       [WORD_W-1:0]                       wr_word;
+  logic       [ SLOTS-1:0][ZMAX-1:0][POST_W-1:0] wr_data;
+  logic                                          commit;
+  logic       [ SEQ_W-1:0]                       commit_seq;
+  logic       [ COL_W-1:0]                       commit_nb;
+  cbp_place_t [NB_MAX-1:0]                       commit_place;
 
   modport sel(
       input free,

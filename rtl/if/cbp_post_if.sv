@@ -2,16 +2,16 @@
 interface cbp_post_if;
   import cbp_pkg::*;
 
-  logic                                   rd_valid;
-  logic [WORD_W-1:0]                      rd_word;
-  logic                                   rd_parity;
-  logic [SLOTS-1:0][ZMAX-1:0]             hd;
-  logic [SLOTS-1:0][ZMAX-1:0][POST_W-1:0] post;
+  logic                                             rd_valid;
+  logic        [  WORD_W-1:0]                       rd_word;
+  logic                                             rd_parity;
+  logic        [   SLOTS-1:0][ZMAX-1:0]             hd;
+  logic        [   SLOTS-1:0][ZMAX-1:0][POST_W-1:0] post;
 
-  logic                                   w_valid;
-  logic [ITER_W-1:0]                      w_iter;
-  logic [EPOCH_W-1:0]                     w_epoch;
-  logic signed [WEIGHT_W-1:0]             w_value;
+  logic                                             w_valid;
+  logic        [  ITER_W-1:0]                       w_iter;
+  logic        [ EPOCH_W-1:0]                       w_epoch;
+  logic signed [WEIGHT_W-1:0]                       w_value;
 
   modport vn(
       input rd_valid,

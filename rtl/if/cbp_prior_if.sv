@@ -2,13 +2,13 @@
 interface cbp_prior_if;
   import cbp_pkg::*;
 
-  logic                                   rd_bank;
-  logic                                   rd_slot;
-  logic [SLOTS-1:0]                       rd_valid;
-  logic [SLOTS-1:0][WORD_W-1:0]           rd_word;
-  logic [SLOTS-1:0][LEG_W-1:0]            rd_leg;
-  logic [SLOTS-1:0][ZMAX-1:0][PRIOR_W-1:0] prior;
-  logic [SLOTS-1:0][ZMAX-1:0][STR_W-1:0]   strength;
+  logic                                      rd_bank;
+  logic                                      rd_slot;
+  logic [SLOTS-1:0]                          rd_valid;
+  logic [SLOTS-1:0][WORD_W-1:0]              rd_word;
+  logic [SLOTS-1:0][ LEG_W-1:0]              rd_leg;
+  logic [SLOTS-1:0][  ZMAX-1:0][PRIOR_W-1:0] prior;
+  logic [SLOTS-1:0][  ZMAX-1:0][  STR_W-1:0] strength;
 
   modport mgr(
       input rd_bank,

@@ -2,30 +2,30 @@
 interface cbp_sel_if;
   import cbp_pkg::*;
 
-  logic                  start;
-  logic                  direct;
+  logic                    start;
+  logic                    direct;
   // The selector uses only the job fields it reports.
   // verilator lint_off UNUSEDSIGNAL
-  cbp_job_t              job;
+  cbp_job_t                job;
   // verilator lint_on UNUSEDSIGNAL
-  logic [AGE_W-1:0]      age;
+  logic     [   AGE_W-1:0] age;
 
-  logic                  cand_valid;
-  logic [ITER_W-1:0]     cand_iter;
-  logic                  cand_parity;
-  logic [UNSAT_W-1:0]    cand_unsat;
+  logic                    cand_valid;
+  logic     [  ITER_W-1:0] cand_iter;
+  logic                    cand_parity;
+  logic     [ UNSAT_W-1:0] cand_unsat;
 
-  logic                  stop;
-  logic                  stop_parity;
-  logic                  stop_cut_off;
-  logic [LEGCNT_W-1:0]   stop_legs;
-  logic [ITER_W-1:0]     stop_iterations;
+  logic                    stop;
+  logic                    stop_parity;
+  logic                    stop_cut_off;
+  logic     [LEGCNT_W-1:0] stop_legs;
+  logic     [  ITER_W-1:0] stop_iterations;
 
   // Status for the checkers; the controller tracks its own handoff.
   // verilator lint_off UNUSEDSIGNAL
-  logic                  busy;
+  logic                    busy;
   // verilator lint_on UNUSEDSIGNAL
-  logic                  handoff;
+  logic                    handoff;
 
   modport ctrl(
       output start,

@@ -2,21 +2,21 @@
 interface cbp_tbl_if;
   import cbp_pkg::*;
 
-  logic                   active_bank;
-  logic [1:0][1:0]        slot_valid;
-  cbp_code_t [1:0][1:0]   code;
-  cbp_colmap_t [1:0][1:0] colmap;
+  logic                          active_bank;
+  logic        [       1:0][1:0] slot_valid;
+  cbp_code_t   [       1:0][1:0] code;
+  cbp_colmap_t [       1:0][1:0] colmap;
 
-  logic                   sched_req;
-  logic                   sched_bank;
-  logic                   sched_slot;
-  logic [BEAT_W-1:0]      sched_beat_idx;
-  cbp_beat_t              sched_beat;
+  logic                          sched_req;
+  logic                          sched_bank;
+  logic                          sched_slot;
+  logic        [BEAT_W-1:0]      sched_beat_idx;
+  cbp_beat_t                     sched_beat;
 
-  logic                   ing_ref_valid;
-  logic                   ing_ref_bank;
-  logic                   ctrl_ref_valid;
-  logic                   ctrl_ref_bank;
+  logic                          ing_ref_valid;
+  logic                          ing_ref_bank;
+  logic                          ctrl_ref_valid;
+  logic                          ctrl_ref_bank;
 
   modport mgr(
       output active_bank,

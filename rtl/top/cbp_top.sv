@@ -135,14 +135,14 @@ module cbp_top
   cbp_iter_ctrl #(
       .RELAY(RELAY)
   ) u_iter_ctrl (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
-      .syn(syn_bus.ctrl),
-      .tbl(tbl_bus.ctrl),
-      .cmd(cmd_bus.ctrl),
+      .syn  (syn_bus.ctrl),
+      .tbl  (tbl_bus.ctrl),
+      .cmd  (cmd_bus.ctrl),
       .check(check_bus.ctrl),
-      .sel(sel_bus.ctrl),
-      .csr(csr_bus.ctrl),
+      .sel  (sel_bus.ctrl),
+      .csr  (csr_bus.ctrl),
       .trace(trace_bus.ctrl)
   );
 
@@ -158,12 +158,12 @@ module cbp_top
   );
 
   cbp_cn_array u_cn_array (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
-      .cmd(cmd_bus.unit),
-      .syn(syn_bus.cn),
-      .v2c(v2c_bus.cn),
-      .c2v(c2v_bus.cn),
+      .cmd  (cmd_bus.unit),
+      .syn  (syn_bus.cn),
+      .v2c  (v2c_bus.cn),
+      .c2v  (c2v_bus.cn),
       .check(check_bus.cn)
   );
 
