@@ -9,8 +9,9 @@ SLANG_PARAMS_default := -G RELAY=1 -G POSTERIOR_EXPORT=1
 SLANG_PARAMS_minimal := -G RELAY=0 -G POSTERIOR_EXPORT=0
 
 RTL_FILES := -f rtl/cbp.f -f rtl/cbp_chk.f
+RTL_SOURCES := $(shell grep -h '\.sv$$' rtl/cbp.f rtl/cbp_chk.f)
 
-.PHONY: all lint lint-lanes test elab clean accuracy $(addprefix lint-,$(BUILDS)) \
+.PHONY: all lint lint-lanes lint-format test elab clean accuracy $(addprefix lint-,$(BUILDS)) \
   $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
@@ -18,7 +19,12 @@ all: lint test elab
 # One reduced build as well, because the lane count changes widths in every lane-parallel unit
 LINT_LANES ?= 2
 
-lint: $(addprefix lint-,$(BUILDS)) lint-lanes
+lint: lint-format $(addprefix lint-,$(BUILDS)) lint-lanes
+
+# With several files, --verify needs --inplace and then only reports, leaving the files as they are
+lint-format:
+	test -n "$(RTL_SOURCES)"
+	verible-verilog-format --verify --inplace $(RTL_SOURCES)
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	verilator --lint-only -Wall $(PARAMS_$*) $(RTL_FILES) --top-module cbp_top
