@@ -18,8 +18,6 @@ module cbp_iter_ctrl
           cbp_trace_if.ctrl trace
 );
 
-  // Pass numbers run past 255 with long caps, so they are kept wider than the command field
-  localparam int unsigned PASS_W = 12;
   localparam int unsigned WAIT_W = 4;
   localparam int unsigned TIMER_W = 3;
   localparam logic [WAIT_W-1:0] WAIT_OPEN = WAIT_W'(D_INIT - 2);
@@ -425,24 +423,24 @@ module cbp_iter_ctrl
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q <= ST_IDLE;
-      seq_q <= SEQ_OFF;
-      wait_q <= '0;
-      beat_q <= '0;
-      sub_q <= 1'b0;
+      seq_q   <= SEQ_OFF;
+      wait_q  <= '0;
+      beat_q  <= '0;
+      sub_q   <= 1'b0;
       timer_q <= '0;
-      busy_q <= 1'b0;
+      busy_q  <= 1'b0;
       epoch_q <= '0;
-      cmd_q <= '0;
+      cmd_q   <= '0;
       sweep_q <= '0;
       first_q <= 1'b0;
     end else begin
       state_q <= state_d;
-      seq_q <= seq_d;
-      wait_q <= wait_d;
-      beat_q <= beat_d;
-      sub_q <= sub_d;
+      seq_q   <= seq_d;
+      wait_q  <= wait_d;
+      beat_q  <= beat_d;
+      sub_q   <= sub_d;
       timer_q <= timer_d;
-      cmd_q <= cmd_d;
+      cmd_q   <= cmd_d;
       sweep_q <= sweep_d;
       first_q <= start_pass && issue;
       if (take) begin
@@ -659,7 +657,7 @@ module cbp_iter_ctrl
   assign trace.dec_seq = syn.job.seq;
   assign trace.pass_start = commit;
   assign trace.pass_kind = cmd_q.pass;
-  assign trace.pass_iter = cmd_q.iter;
+  assign trace.pass_iter = cur_num_q;
   assign trace.dec_stop = stop;
 
 endmodule
