@@ -10,7 +10,6 @@ bind cbp_bank_mgr cbp_bank_mgr_chk u_bank_mgr_chk (
     .swap_refused(swap_refused),
     .active_bank(active_bank),
     .loading(loading),
-    .first_accept(first_accept),
     .hold_off(hold_off),
     .load_done(load_done),
     .ing_ref_valid(tbl.ing_ref_valid),

@@ -14,7 +14,6 @@ module cbp_bank_mgr_chk
     input logic swap_refused,
     input logic active_bank,
     input logic loading,
-    input logic first_accept,
     input logic hold_off,
     input logic load_done,
 
@@ -48,6 +47,23 @@ module cbp_bank_mgr_chk
   logic       bank1_referenced;
   logic       table_write;
 
+  // Own copy of the bank state, rebuilt from the streams and the loader's verdict
+  logic            cfg_accept;
+  logic            image_start;
+  logic            image_busy;
+  logic            image_open_q;
+  logic            finishing_q;
+  logic            image_bank_q;
+  logic            image_slot_q;
+  logic            shadow_bank_q;
+  logic [1:0][1:0] shadow_valid_q;
+  logic            swap_expected;
+  logic            hold_off_expected;
+  // Only the slot is read from the header
+  // verilator lint_off UNUSEDSIGNAL
+  cbp_img_header_t cfg_header;
+  // verilator lint_on UNUSEDSIGNAL
+
   always_ff @(posedge clk) begin
     reset_seen <= !rst_n;
     if (!rst_n) begin
@@ -72,6 +88,46 @@ module cbp_bank_mgr_chk
   assign bank1_referenced = (ing_ref_valid && ing_ref_bank) || (ctrl_ref_valid && ctrl_ref_bank);
   assign table_write = prior_we || str_we || sched_we || commit;
 
+  // Image bounds and slot valid bits
+  assign cfg_accept = s_cfg_tvalid && s_cfg_tready;
+  assign cfg_header = s_cfg_tdata;
+  assign image_start = cfg_accept && !image_open_q && !finishing_q;
+  assign image_busy = image_start || image_open_q || finishing_q;
+  assign swap_expected = swap_req && !image_busy && (|shadow_valid_q[!shadow_bank_q]);
+  assign hold_off_expected = (ing_ref_valid && ing_ref_bank != shadow_bank_q) ||
+      (ctrl_ref_valid && ctrl_ref_bank != shadow_bank_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      image_open_q   <= 1'b0;
+      finishing_q    <= 1'b0;
+      image_bank_q   <= 1'b0;
+      image_slot_q   <= 1'b0;
+      shadow_bank_q  <= 1'b0;
+      shadow_valid_q <= '0;
+    end else begin
+      if (cfg_accept) begin
+        image_open_q <= !s_cfg_tlast;
+        finishing_q  <= s_cfg_tlast;
+      end else if (commit) begin
+        finishing_q <= 1'b0;
+      end
+
+      if (image_start) begin
+        image_bank_q <= !shadow_bank_q;
+        image_slot_q <= cfg_header.slot;
+        shadow_valid_q[!shadow_bank_q][cfg_header.slot] <= 1'b0;
+      end
+      if (commit) begin
+        shadow_valid_q[image_bank_q][image_slot_q] <= commit_code == 4'(TBL_OK);
+      end
+
+      if (swap_expected) begin
+        shadow_bank_q <= !shadow_bank_q;
+      end
+    end
+  end
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -81,7 +137,7 @@ module cbp_bank_mgr_chk
   a_tready_after_reset :
   assert property (rst_n && reset_seen && !hold_off |-> s_cfg_tready);
   a_tready_hold_off :
-  assert property (disable iff (!rst_n) hold_off |-> !s_cfg_tready);
+  assert property (disable iff (!rst_n) hold_off_expected |-> !s_cfg_tready);
   a_tvalid_held :
   assert property (disable iff (!rst_n) s_cfg_tvalid && !s_cfg_tready |=> s_cfg_tvalid && $stable(
       s_cfg_tdata
@@ -101,17 +157,11 @@ module cbp_bank_mgr_chk
 
   // Swap
   a_no_swap_during_load :
-  assert property (disable iff (!rst_n) loading || first_accept |=> $stable(active_bank));
+  assert property (disable iff (!rst_n) image_busy |=> $stable(active_bank));
   a_swap_only_on_request :
-  assert property (disable iff (!rst_n) !swap_req |=> $stable(active_bank));
+  assert property (disable iff (!rst_n) active_bank == shadow_bank_q);
   a_swap_answered :
-  assert property (disable iff (!rst_n) swap_req |=> $past(
-      swap_refused
-  ) != ($past(
-      active_bank
-  ) != active_bank));
-  a_refused_only_on_request :
-  assert property (disable iff (!rst_n) swap_refused |-> swap_req);
+  assert property (disable iff (!rst_n) swap_refused == (swap_req && !swap_expected));
 
   // A referenced bank is never written
   a_bank0_protected :

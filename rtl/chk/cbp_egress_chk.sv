@@ -47,12 +47,16 @@ module cbp_egress_chk
   logic                       cor_open_q;
   logic [    COR_COUNT_W-1:0] cor_beats_q;
   logic                       cor_last_expected;
-  logic                       status_seq_ok;
   logic                       result_stall;
   logic [          AGE_W-1:0] result_age_next;
   logic [          AGE_W-1:0] held_age_next;
   logic                       events_ok;
-  logic                       skip_expected;
+  logic                       status_expected;
+  logic [         SEQ_W-1:0] held_seq_q;
+  logic                       held_converged_q;
+  logic                       held_rejected_q;
+  logic [         AGE_W-1:0] held_budget_q;
+  logic                       skip_pending_q;
 
   assign handoff = result_valid & result_ready;
   assign cor_accept = m_cor_tvalid & m_cor_tready;
@@ -60,13 +64,31 @@ module cbp_egress_chk
   assign status_accept = cor_accept & m_cor_tlast;
   assign cor_beat = {m_cor_tdata, m_cor_tuser, m_cor_tlast};
   assign cor_last_expected = (cor_beats_q == COR_COUNT_W'(COR_BEATS));
-  assign status_seq_ok = (m_cor_tdata[ST_SEQ_LSB+:SEQ_W] == m_cor_tuser[SEQ_W-1:0]);
   assign result_stall = result_valid & ~result_ready;
   assign result_age_next = age_inc(result_age);
   assign held_age_next = age_inc(held_age);
-  assign events_ok = (ev_correction == status_accept) && (!ev_converged || ev_correction) &&
-      (!ev_rejected || ev_correction) && (!ev_late || ev_correction);
-  assign skip_expected = handoff & result_result.export_skipped;
+  assign status_expected = cor_accept && cor_last_expected;
+  assign events_ok = (ev_correction == status_expected) &&
+      (ev_converged == (status_expected && held_converged_q)) &&
+      (ev_rejected == (status_expected && held_rejected_q)) &&
+      (ev_late == (status_expected && held_age > held_budget_q));
+
+  // Result as handed over, and its skip event
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_seq_q       <= '0;
+      held_converged_q <= 1'b0;
+      held_rejected_q  <= 1'b0;
+      held_budget_q    <= '0;
+      skip_pending_q   <= 1'b0;
+    end else if (handoff) begin
+      held_seq_q       <= result_result.seq;
+      held_converged_q <= result_result.converged;
+      held_rejected_q  <= result_result.rejected;
+      held_budget_q    <= result_result.budget;
+      skip_pending_q   <= ev_export_skip;
+    end
+  end
 
   // Beat bookkeeping
   always_ff @(posedge clk) begin
@@ -117,12 +139,13 @@ module cbp_egress_chk
   else $error("tlast not exactly on the twenty-fifth beat");
 
   cor_status_user :
-  assert property (m_cor_tvalid |-> m_cor_tuser[COR_USER_W-1] == m_cor_tlast)
+  assert property (m_cor_tvalid |-> m_cor_tuser[COR_USER_W-1] == cor_last_expected)
   else $error("status flag in tuser off the status beat");
 
   cor_status_seq :
-  assert property (m_cor_tvalid && m_cor_tlast |-> status_seq_ok)
-  else $error("status beat sequence number differs from tuser");
+  assert property (m_cor_tvalid |-> m_cor_tuser[SEQ_W-1:0] == held_seq_q
+      && (!cor_last_expected || m_cor_tdata[ST_SEQ_LSB+:SEQ_W] == held_seq_q))
+  else $error("sequence number in tuser or the status beat differs from the result taken");
 
   // Upstream result handshake
   result_held :
@@ -148,8 +171,9 @@ module cbp_egress_chk
   else $error("correction event outside a status beat acceptance");
 
   skip_event :
-  assert property (ev_export_skip == skip_expected)
-  else $error("export skip event not at the handoff of a skipped result");
+  assert property ((!ev_export_skip || handoff) &&
+      (!status_expected || m_cor_tdata[ST_EXPORT_SKIPPED] == skip_pending_q))
+  else $error("export skip event outside a handoff or not matching the status beat");
 
   if (POSTERIOR_EXPORT) begin : g_export
     logic                       post_accept;

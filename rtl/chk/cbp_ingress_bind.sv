@@ -13,6 +13,7 @@ bind cbp_ingress cbp_ingress_chk u_ingress_chk (
     .syn_age(syn.age),
     .active_bank(tbl.active_bank),
     .slot_valid(tbl.slot_valid),
+    .code(tbl.code),
     .ing_ref_valid(tbl.ing_ref_valid),
     .ing_ref_bank(tbl.ing_ref_bank),
     .ev_syndrome(csr.ev_syndrome),

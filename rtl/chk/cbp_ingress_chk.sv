@@ -18,6 +18,7 @@ module cbp_ingress_chk
 
     input logic            active_bank,
     input logic [1:0][1:0] slot_valid,
+    input cbp_code_t [1:0][1:0] code,
     input logic            ing_ref_valid,
     input logic            ing_ref_bank,
 
@@ -50,15 +51,28 @@ module cbp_ingress_chk
   logic                  packet_slot;
   logic [           2:0] packet_tags;
 
+  // Rows, bound bank and sequence of the stream
+  logic [MB_MAX-1:0][ZMAX-1:0] rows_q;
+  logic [MB_MAX-1:0][ZMAX-1:0] rows_now;
+  logic                        rows_set;
+  logic                        bound_bank_q;
+  logic                        expected_all_zero_q;
+  logic [         SEQ_W-1:0] previous_seq_q;
+  logic                        previous_valid_q;
+  logic                        sequence_gap;
+
   assign beat_accept = s_syn_tvalid & s_syn_tready;
   assign last_accept = beat_accept & s_syn_tlast;
   assign upstream_stall = s_syn_tvalid & ~s_syn_tready;
   assign upstream_beat = {s_syn_tdata, s_syn_tuser, s_syn_tlast};
   assign entry_waits = syn_valid & ~syn_take;
   assign age_expected = age_inc(syn_age);
-  assign bank_ref_ok = (ing_ref_valid == syn_valid) && (!syn_valid || ing_ref_bank == syn_job.bank);
-  assign events_ok = (ev_syndrome == last_accept) && (ev_tag == (ev_tag_err != '0)) &&
-      (!ev_tag || ev_syndrome) && (!ev_seq_gap || ev_syndrome);
+  assign bank_ref_ok = (ing_ref_valid == (queued_count_q != '0)) &&
+      (!ing_ref_valid || ing_ref_bank == bound_bank_q);
+  assign events_ok = (ev_syndrome == last_accept) &&
+      (ev_tag == (last_accept && packet_tags != '0)) &&
+      (ev_tag_err == (last_accept ? packet_tags : '0)) &&
+      (ev_seq_gap == (last_accept && sequence_gap));
 
   // Tag errors of the packet whose last beat is on the port
   assign packet_first = (packet_beats_q == '0);
@@ -70,6 +84,46 @@ module cbp_ingress_chk
     packet_tags[TAG_BEAT_COUNT] = (packet_beats_q != COUNT_W'(SYN_BEATS - 1));
     packet_tags[TAG_TUSER_CHANGE] = user_changed_q || (s_syn_tuser != packet_user);
     packet_tags[TAG_SLOT_INVALID] = !slot_valid[active_bank][packet_slot];
+  end
+
+  // All-zero test over the rows and lanes of the bound code
+  always_comb begin
+    rows_now = rows_q;
+    if (packet_beats_q < COUNT_W'(MB_MAX)) begin
+      rows_now[packet_beats_q] = s_syn_tdata[ZMAX-1:0];
+    end
+    rows_set = 1'b0;
+    for (int unsigned r = 0; r < MB_MAX; r++) begin
+      for (int unsigned j = 0; j < ZMAX; j++) begin
+        if (r < 32'(code[active_bank][packet_slot].mb) &&
+            j < 32'(code[active_bank][packet_slot].z)) begin
+          rows_set = rows_set | rows_now[r][j];
+        end
+      end
+    end
+  end
+
+  assign sequence_gap = previous_valid_q &&
+      (packet_user[SEQ_W-1:0] != previous_seq_q + SEQ_W'(1));
+
+  always_ff @(posedge clk) begin
+    if (beat_accept && packet_beats_q < COUNT_W'(MB_MAX)) begin
+      rows_q[packet_beats_q] <= s_syn_tdata[ZMAX-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bound_bank_q        <= 1'b0;
+      expected_all_zero_q <= 1'b0;
+      previous_seq_q      <= '0;
+      previous_valid_q    <= 1'b0;
+    end else if (last_accept) begin
+      bound_bank_q        <= active_bank;
+      expected_all_zero_q <= (packet_tags == '0) && !rows_set;
+      previous_seq_q      <= packet_user[SEQ_W-1:0];
+      previous_valid_q    <= 1'b1;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -117,10 +171,6 @@ module cbp_ingress_chk
   else $error("syndrome beat changed while waiting for tready");
 
   // One entry, never overwritten
-  no_accept_while_full :
-  assert property (beat_accept |-> !syn_valid)
-  else $error("syndrome beat accepted while an entry is queued");
-
   ready_is_not_full :
   assert property (s_syn_tready == (queued_count_q == '0))
   else $error("s_syn_tready does not follow the count of queued syndromes");
@@ -130,7 +180,7 @@ module cbp_ingress_chk
   else $error("entry not presented with age 1 after its last beat");
 
   take_only_valid :
-  assert property (syn_take |-> syn_valid)
+  assert property (syn_take |-> queued_count_q != '0)
   else $error("take without a queued entry");
 
   entry_held_until_take :
@@ -157,8 +207,8 @@ module cbp_ingress_chk
   else $error("tag errors or rejected flag differ from the packet as sent");
 
   rejection_over_all_zero :
-  assert property (syn_valid |-> !(syn_job.rejected && syn_job.all_zero))
-  else $error("rejected entry marked all zero");
+  assert property (syn_valid |-> syn_job.all_zero == expected_all_zero_q)
+  else $error("all-zero flag differs from the rows and tags of the packet as sent");
 
   // Bank lock and events
   bank_lock :
