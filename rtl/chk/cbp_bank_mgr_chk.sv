@@ -38,30 +38,30 @@ module cbp_bank_mgr_chk
 
   localparam logic [3:0] FINAL_MAX = 4'd8;
 
-  logic       reset_seen;
-  logic       tlast_seen;
-  logic [3:0] since_tlast;
-  logic [1:0] sched_req_delay;
-  logic [1:0] rd_delay;
-  logic       bank0_referenced;
-  logic       bank1_referenced;
-  logic       table_write;
+  logic                       reset_seen;
+  logic                       tlast_seen;
+  logic            [3:0]      since_tlast;
+  logic            [1:0]      sched_req_delay;
+  logic            [1:0]      rd_delay;
+  logic                       bank0_referenced;
+  logic                       bank1_referenced;
+  logic                       table_write;
 
   // Own copy of the bank state, rebuilt from the streams and the loader's verdict
-  logic            cfg_accept;
-  logic            image_start;
-  logic            image_busy;
-  logic            image_open_q;
-  logic            finishing_q;
-  logic            image_bank_q;
-  logic            image_slot_q;
-  logic            shadow_bank_q;
-  logic [1:0][1:0] shadow_valid_q;
-  logic            swap_expected;
-  logic            hold_off_expected;
+  logic                       cfg_accept;
+  logic                       image_start;
+  logic                       image_busy;
+  logic                       image_open_q;
+  logic                       finishing_q;
+  logic                       image_bank_q;
+  logic                       image_slot_q;
+  logic                       shadow_bank_q;
+  logic            [1:0][1:0] shadow_valid_q;
+  logic                       swap_expected;
+  logic                       hold_off_expected;
   // Only the slot is read from the header
   // verilator lint_off UNUSEDSIGNAL
-  cbp_img_header_t cfg_header;
+  cbp_img_header_t            cfg_header;
   // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge clk) begin

@@ -52,10 +52,10 @@ module cbp_egress_chk
   logic [          AGE_W-1:0] held_age_next;
   logic                       events_ok;
   logic                       status_expected;
-  logic [         SEQ_W-1:0] held_seq_q;
+  logic [          SEQ_W-1:0] held_seq_q;
   logic                       held_converged_q;
   logic                       held_rejected_q;
-  logic [         AGE_W-1:0] held_budget_q;
+  logic [          AGE_W-1:0] held_budget_q;
   logic                       skip_pending_q;
 
   assign handoff = result_valid & result_ready;

@@ -16,11 +16,11 @@ module cbp_ingress_chk
     input cbp_job_t             syn_job,
     input logic     [AGE_W-1:0] syn_age,
 
-    input logic            active_bank,
-    input logic [1:0][1:0] slot_valid,
+    input logic                 active_bank,
+    input logic      [1:0][1:0] slot_valid,
     input cbp_code_t [1:0][1:0] code,
-    input logic            ing_ref_valid,
-    input logic            ing_ref_bank,
+    input logic                 ing_ref_valid,
+    input logic                 ing_ref_bank,
 
     input logic       ev_syndrome,
     input logic       ev_tag,
@@ -41,25 +41,25 @@ module cbp_ingress_chk
   // Queue count and packet tags
   localparam int unsigned COUNT_W = 5;
 
-  logic [           1:0] queued_count_q;
-  logic [   COUNT_W-1:0] packet_beats_q;
-  logic [SYN_USER_W-1:0] packet_user_q;
-  logic                  user_changed_q;
-  logic [           2:0] expected_tags_q;
-  logic                  packet_first;
-  logic [SYN_USER_W-1:0] packet_user;
-  logic                  packet_slot;
-  logic [           2:0] packet_tags;
+  logic [           1:0]           queued_count_q;
+  logic [   COUNT_W-1:0]           packet_beats_q;
+  logic [SYN_USER_W-1:0]           packet_user_q;
+  logic                            user_changed_q;
+  logic [           2:0]           expected_tags_q;
+  logic                            packet_first;
+  logic [SYN_USER_W-1:0]           packet_user;
+  logic                            packet_slot;
+  logic [           2:0]           packet_tags;
 
   // Rows, bound bank and sequence of the stream
-  logic [MB_MAX-1:0][ZMAX-1:0] rows_q;
-  logic [MB_MAX-1:0][ZMAX-1:0] rows_now;
-  logic                        rows_set;
-  logic                        bound_bank_q;
-  logic                        expected_all_zero_q;
-  logic [         SEQ_W-1:0] previous_seq_q;
-  logic                        previous_valid_q;
-  logic                        sequence_gap;
+  logic [    MB_MAX-1:0][ZMAX-1:0] rows_q;
+  logic [    MB_MAX-1:0][ZMAX-1:0] rows_now;
+  logic                            rows_set;
+  logic                            bound_bank_q;
+  logic                            expected_all_zero_q;
+  logic [     SEQ_W-1:0]           previous_seq_q;
+  logic                            previous_valid_q;
+  logic                            sequence_gap;
 
   assign beat_accept = s_syn_tvalid & s_syn_tready;
   assign last_accept = beat_accept & s_syn_tlast;
@@ -103,8 +103,7 @@ module cbp_ingress_chk
     end
   end
 
-  assign sequence_gap = previous_valid_q &&
-      (packet_user[SEQ_W-1:0] != previous_seq_q + SEQ_W'(1));
+  assign sequence_gap = previous_valid_q && (packet_user[SEQ_W-1:0] != previous_seq_q + SEQ_W'(1));
 
   always_ff @(posedge clk) begin
     if (beat_accept && packet_beats_q < COUNT_W'(MB_MAX)) begin

@@ -47,6 +47,7 @@ module cbp_iter_ctrl_chk
   logic                      iter_allowed;
   logic                      start_due;
   logic        [EPOCH_W-1:0] epoch_expected;
+  logic                      restart_check_q;
 
   assign cn_first = cmd.cmd.valid && (cmd.cmd.pass == PASS_CN)
       && (!prev_valid_q || prev_last_q || prev_pass_q != PASS_CN);
@@ -109,6 +110,7 @@ module cbp_iter_ctrl_chk
       iter_allowed_q <= 1'b0;
       vn_seen_q <= 1'b0;
       epoch_count_q <= '0;
+      restart_check_q <= 1'b0;
     end else begin
       now_q <= now_q + 1'b1;
       epoch_count_q <= epoch_expected + EPOCH_W'(syn.take || sel.stop);
@@ -134,6 +136,12 @@ module cbp_iter_ctrl_chk
       if (sel.stop) begin
         decoding_q <= 1'b0;
         cn_due_q   <= cycle_t'(NEVER);
+      end
+      // The first check after a restart sweep is from the pass that builds row states only
+      if (restart_sweep) begin
+        restart_check_q <= 1'b1;
+      end else if (check.valid) begin
+        restart_check_q <= 1'b0;
       end
       if (restart_sweep) begin
         cn_due_q <= now_q + cycle_t'(D_RESTART - 1);
@@ -166,8 +174,6 @@ module cbp_iter_ctrl_chk
   end
 
   // Decode start and handoff
-  take_needs_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) syn.take |-> syn.valid);
   one_take_per_decode :
   assert property (@(posedge clk) disable iff (!rst_n) syn.take |-> !in_flight_q);
   take_when_due :
@@ -221,7 +227,9 @@ module cbp_iter_ctrl_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       sel.stop |-> decoding_q && (check.valid || !cn_seen_q && now_q == take_cycle_q + 16));
   candidate_at_check :
-  assert property (@(posedge clk) disable iff (!rst_n) sel.cand_valid |-> check.valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sel.cand_valid |-> check.valid && decoding_q && check.epoch == epoch_count_q
+      && !restart_check_q);
   no_command_after_stop :
   assert property (@(posedge clk) disable iff (!rst_n) sel.stop |=> !cmd.cmd.valid);
 

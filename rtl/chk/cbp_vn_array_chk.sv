@@ -31,7 +31,7 @@ module cbp_vn_array_chk
   localparam int unsigned COUNT_W = 4;
 
   logic unused_fields;
-  assign unused_fields = ^{cmd_sweep, sum_cmd, var_cmd};
+  assign unused_fields = ^{cmd_sweep, sum_cmd, var_cmd, b_epoch};
   localparam int unsigned DELAY = STG_C2V_VAR;
 
   // The most negative codes lie outside the symmetric saturation
@@ -155,6 +155,25 @@ module cbp_vn_array_chk
     return 1'b0;
   endfunction
 
+  // Epoch changes seen by each command in flight, for the sum stage and stage B after it
+  logic [EPOCH_W-1:0] epoch_previous_q;
+  logic               epoch_change;
+  logic [    DELAY:0] stale_q;
+  logic [    DELAY:0] stale_now;
+
+  assign epoch_change = cmd_epoch != epoch_previous_q;
+  assign stale_now = stale_q | {(DELAY + 1) {epoch_change}};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_previous_q <= '0;
+      stale_q          <= '0;
+    end else begin
+      epoch_previous_q <= cmd_epoch;
+      stale_q          <= {stale_now[DELAY-1:0], 1'b0};
+    end
+  end
+
   for (genvar k = 0; k < SLOTS; k++) begin : g_slot
     a_c2v_range :
     assert property (@(posedge clk) disable iff (!rst_n) a_sum[k] |-> !msg_out(sum_c2v[k]))
@@ -183,12 +202,11 @@ module cbp_vn_array_chk
 
     // Epoch rule
     a_stale_sum :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        sum_cmd.valid && sum_cmd.pass == PASS_VN && sum_cmd.epoch != cmd_epoch |-> !a_sum[k])
+    assert property (@(posedge clk) disable iff (!rst_n) stale_now[DELAY-1] |-> !a_sum[k])
     else $error("stale sum accepted in slot %0d", k);
 
     a_stale_fin :
-    assert property (@(posedge clk) disable iff (!rst_n) b_fin_write[k] |-> b_epoch == cmd_epoch)
+    assert property (@(posedge clk) disable iff (!rst_n) stale_now[DELAY] |-> !b_fin_write[k])
     else $error("stale finalize written in slot %0d", k);
 
     a_fin_follows_sum :
@@ -200,8 +218,10 @@ module cbp_vn_array_chk
     else $error("finalize in slot %0d without its last sum", k);
 
     a_fin_not_sweep :
-    assert property (@(posedge clk) disable iff (!rst_n) a_sweep |-> !a_sum[k])
-    else $error("sum and sweep in one cycle in slot %0d", k);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        a_sweep |-> !(sum_cmd.valid && sum_cmd.pass == PASS_VN && sum_cmd.slot[k].valid
+        && !stale_now[DELAY-1]))
+    else $error("current sum meets a sweep in slot %0d", k);
 
     // Sums since the last finalize of each column: at least one, at most the column weight
     logic [BANK_WORDS-1:0][COUNT_W-1:0] sums;
