@@ -219,9 +219,9 @@ module cbp_vn_array_chk
 
     a_fin_not_sweep :
     assert property (@(posedge clk) disable iff (!rst_n)
-        a_sweep |-> !(sum_cmd.valid && sum_cmd.pass == PASS_VN && sum_cmd.slot[k].valid
-        && !stale_now[DELAY-1]))
-    else $error("current sum meets a sweep in slot %0d", k);
+        sum_cmd.valid && sum_cmd.pass == PASS_VN && sum_cmd.slot[k].valid && !stale_now[DELAY-1]
+        |-> a_sum[k])
+    else $error("current sum in slot %0d not accepted, lost to a sweep or dropped", k);
 
     // Sums since the last finalize of each column: at least one, at most the column weight
     logic [BANK_WORDS-1:0][COUNT_W-1:0] sums;
