@@ -168,7 +168,7 @@ module cbp_egress_chk
   // Events
   correction_events :
   assert property (events_ok)
-  else $error("correction event outside a status beat acceptance");
+  else $error("correction events differ from the status beat of the result taken");
 
   skip_event :
   assert property ((!ev_export_skip || handoff) &&
