@@ -22,12 +22,12 @@ module cbp_vn_array
   localparam int unsigned CYCLE_SHARE_W = BANK_SHARE_W + $clog2(SLOTS);
 
   // Lanes and columns of the code
-  logic [ZMAX-1:0] lane_mask;
+  logic [ZMAX-1:0] next_lane_mask;
   logic [SLOTS-1:0][BANK_WORDS-1:0] present;
 
   always_comb begin
     for (int j = 0; j < ZMAX; j++) begin
-      lane_mask[j] = Z_W'(j) < cmd.ctx.code.z;
+      next_lane_mask[j] = Z_W'(j) < cmd.ctx.code.z;
     end
     for (int k = 0; k < SLOTS; k++) begin
       for (int w = 0; w < BANK_WORDS; w++) begin
@@ -45,6 +45,11 @@ module cbp_vn_array
   cbp_sweep_t                         sweep_q1;
   cbp_sweep_t                         sweep_q2;
   cbp_sweep_t                         sweep_q3;
+  logic       [SLOTS-1:0]             sum_slot_q1;
+  logic       [SLOTS-1:0]             sum_slot_q2;
+  logic       [SLOTS-1:0]             sum_last_q1;
+  logic       [SLOTS-1:0]             sum_last_q2;
+  logic       [SLOTS-1:0][WORD_W-1:0] sum_word_q2;
 
   assign cmd_live = cmd.cmd.valid && cmd.cmd.pass == PASS_VN && cmd.cmd.epoch == cmd.epoch;
 
@@ -56,15 +61,25 @@ module cbp_vn_array
       sweep_q1 <= '0;
       sweep_q2 <= '0;
       sweep_q3 <= '0;
+      sum_slot_q1 <= '0;
+      sum_slot_q2 <= '0;
+      sum_last_q1 <= '0;
+      sum_last_q2 <= '0;
+      sum_word_q2 <= '0;
     end else begin
       for (int k = 0; k < SLOTS; k++) begin
         request_q[k] <= cmd_live && cmd.cmd.slot[k].valid && cmd.cmd.slot[k].col_last;
         request_word_q[k] <= cmd.cmd.slot[k].word;
+        sum_slot_q1[k] <= cmd.cmd.slot[k].valid;
+        sum_last_q1[k] <= cmd.cmd.slot[k].col_last;
       end
       request_leg_q <= cmd.cmd.leg;
       sweep_q1 <= cmd.sweep;
       sweep_q2 <= sweep_q1;
       sweep_q3 <= sweep_q2;
+      sum_slot_q2 <= sum_slot_q1;
+      sum_last_q2 <= sum_last_q1;
+      sum_word_q2 <= request_word_q;
     end
   end
 
@@ -84,6 +99,36 @@ module cbp_vn_array
         prior.rd_leg[k] = sweep_request ? sweep_q1.leg : request_leg_q;
       end else begin
         prior.rd_leg[k] = '0;
+      end
+    end
+  end
+
+  // Stage A control, decoded a cycle early
+  // Every bank registers its own copy of these, so no select of stage A fans out from one flop
+  // to all eight banks. The sum slots come from our own copy of the command, which equals
+  // sum.cmd three cycles later, and the epoch test stays in stage A because the epoch can move
+  // in between.
+  logic                         next_sweep;
+  logic                         next_init;
+  logic [SLOTS-1:0]             next_sum;
+  logic [SLOTS-1:0]             next_fin;
+  logic [SLOTS-1:0]             next_present;
+  logic [SLOTS-1:0][WORD_W-1:0] next_word;
+
+  assign next_sweep = sweep_q2.valid
+      && (sweep_q2.kind == SWEEP_INIT || sweep_q2.kind == SWEEP_RESTART);
+  assign next_init = next_sweep && sweep_q2.kind == SWEEP_INIT;
+
+  always_comb begin
+    for (int k = 0; k < SLOTS; k++) begin
+      next_sum[k] = sum_slot_q2[k] && !next_sweep;
+      next_fin[k] = next_sum[k] && sum_last_q2[k];
+      if (next_sweep) begin
+        next_word[k] = sweep_q2.word;
+        next_present[k] = present[k][sweep_q2.word];
+      end else begin
+        next_word[k] = sum_word_q2[k];
+        next_present[k] = 1'b1;
       end
     end
   end
@@ -203,7 +248,7 @@ module cbp_vn_array
     ) u_bank (
         .clk(clk),
         .rst_n(rst_n),
-        .lane_mask(lane_mask),
+        .next_lane_mask(next_lane_mask),
         .var_rd_valid(cmd.cmd.valid && cmd.cmd.pass == PASS_CN && cmd.cmd.slot[k].valid),
         .var_rd_word(cmd.cmd.slot[k].word),
         .var_rd_parity(cmd.cmd.rd_parity),
@@ -214,13 +259,14 @@ module cbp_vn_array
         .post_rd_parity(post.rd_parity),
         .post_value(post_value[k]),
         .post_hd(post_hd[k]),
-        .a_sum(a_sum[k]),
-        .a_fin(a_fin[k]),
-        .a_sweep(a_sweep),
-        .a_init(a_init),
-        .a_src_parity(sweep_q3.src_parity),
-        .a_present(a_present[k]),
-        .a_word(a_word[k]),
+        .next_sum(next_sum[k]),
+        .next_fin(next_fin[k]),
+        .next_sweep(next_sweep),
+        .next_init(next_init),
+        .next_src_parity(sweep_q2.src_parity),
+        .next_present(next_present[k]),
+        .next_word(next_word[k]),
+        .a_live(sum_live),
         .a_c2v(sum.c2v[k]),
         .a_prior(prior.prior[k]),
         .a_strength(prior.strength[k]),
@@ -362,12 +408,12 @@ module cbp_vn_array
 
   // Fields the array has no use for, such as the settings and the row part of the commands
   logic unused_fields;
-  assign unused_fields = ^{sweep_q3.leg, weight_q3.unused, cmd.ctx, cmd.colmap, sum.cmd};
+  assign unused_fields = ^{sweep_q3.leg, sweep_q3.src_parity, weight_q3.unused, cmd.ctx, cmd.colmap, sum.cmd};
 
-  assign post.w_valid  = w_valid_q;
-  assign post.w_value  = w_value_q;
-  assign post.w_iter   = w_iter_q;
-  assign post.w_epoch  = w_epoch_q;
+  assign post.w_valid = w_valid_q;
+  assign post.w_value = w_value_q;
+  assign post.w_iter = w_iter_q;
+  assign post.w_epoch = w_epoch_q;
 
   // Trace of every written posterior
   always_comb begin

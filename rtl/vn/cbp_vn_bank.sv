@@ -10,9 +10,8 @@ module cbp_vn_bank
     localparam int unsigned GROUP_SHARE_W = PRIOR_W + $clog2(GROUP),
     localparam int unsigned BANK_SHARE_W = PRIOR_W + $clog2(ZMAX)
 ) (
-    input logic            clk,
-    input logic            rst_n,
-    input logic [ZMAX-1:0] lane_mask,
+    input logic clk,
+    input logic rst_n,
 
     // Check-node read
     input  logic                          var_rd_valid,
@@ -28,17 +27,21 @@ module cbp_vn_bank
     output logic [  ZMAX-1:0][POST_W-1:0] post_value,
     output logic [  ZMAX-1:0]             post_hd,
 
+    // Stage A control, one cycle ahead
+    input logic [  ZMAX-1:0] next_lane_mask,
+    input logic              next_sum,
+    input logic              next_fin,
+    input logic              next_sweep,
+    input logic              next_init,
+    input logic              next_src_parity,
+    input logic              next_present,
+    input logic [WORD_W-1:0] next_word,
+
     // Stage A
-    input logic                           a_sum,
-    input logic                           a_fin,
-    input logic                           a_sweep,
-    input logic                           a_init,
-    input logic                           a_src_parity,
-    input logic                           a_present,
-    input logic [WORD_W-1:0]              a_word,
-    input logic [  ZMAX-1:0][  MSG_W-1:0] a_c2v,
-    input logic [  ZMAX-1:0][PRIOR_W-1:0] a_prior,
-    input logic [  ZMAX-1:0][  STR_W-1:0] a_strength,
+    input logic                         a_live,
+    input logic [ZMAX-1:0][  MSG_W-1:0] a_c2v,
+    input logic [ZMAX-1:0][PRIOR_W-1:0] a_prior,
+    input logic [ZMAX-1:0][  STR_W-1:0] a_strength,
 
     // Stage B
     input  logic                          b_fin_write,
@@ -72,6 +75,43 @@ module cbp_vn_bank
     end
     return value;
   endfunction
+
+  // Stage A control
+  logic [ZMAX-1:0] lane_mask;
+  logic a_sum_q;
+  logic a_fin_q;
+  logic a_sum;
+  logic a_fin;
+  logic a_sweep;
+  logic a_init;
+  logic a_src_parity;
+  logic a_present;
+  logic [WORD_W-1:0] a_word;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lane_mask <= '0;
+      a_sum_q <= 1'b0;
+      a_fin_q <= 1'b0;
+      a_sweep <= 1'b0;
+      a_init <= 1'b0;
+      a_src_parity <= 1'b0;
+      a_present <= 1'b0;
+      a_word <= '0;
+    end else begin
+      lane_mask <= next_lane_mask;
+      a_sum_q <= next_sum;
+      a_fin_q <= next_fin;
+      a_sweep <= next_sweep;
+      a_init <= next_init;
+      a_src_parity <= next_src_parity;
+      a_present <= next_present;
+      a_word <= next_word;
+    end
+  end
+
+  assign a_sum = a_live && a_sum_q;
+  assign a_fin = a_live && a_fin_q;
 
   // Stage A operands
   logic [ZMAX-1:0][PRIOR_W-1:0] prior_lanes;

@@ -5,7 +5,7 @@ module cbp_unit_vn_bank
     localparam int unsigned LANES_W = ZMAX * POST_W,
     localparam int unsigned SHARE_W = PRIOR_W + $clog2(ZMAX),
     localparam int unsigned IN_W = ZMAX + 2 * (2 + WORD_W) + 6 + WORD_W
-        + ZMAX * (MSG_W + PRIOR_W + STR_W) + 4 + WORD_W + 1,
+        + 1 + ZMAX * (MSG_W + PRIOR_W + STR_W) + 4 + WORD_W + 1,
     localparam int unsigned OUT_W = 3 * LANES_W + 2 * ZMAX + SHARE_W
 ) (
     input  logic             clk,
@@ -17,7 +17,7 @@ module cbp_unit_vn_bank
   logic [IN_W-1:0] in_q;
   logic [OUT_W-1:0] out_d;
 
-  logic [ZMAX-1:0] lane_mask;
+  logic [ZMAX-1:0] next_lane_mask;
   logic var_rd_valid;
   logic [WORD_W-1:0] var_rd_word;
   logic var_rd_parity;
@@ -28,13 +28,14 @@ module cbp_unit_vn_bank
   logic post_rd_parity;
   logic [ZMAX-1:0][POST_W-1:0] post_value;
   logic [ZMAX-1:0] post_hd;
-  logic a_sum;
-  logic a_fin;
-  logic a_sweep;
-  logic a_init;
-  logic a_src_parity;
-  logic a_present;
-  logic [WORD_W-1:0] a_word;
+  logic next_sum;
+  logic next_fin;
+  logic next_sweep;
+  logic next_init;
+  logic next_src_parity;
+  logic next_present;
+  logic [WORD_W-1:0] next_word;
+  logic a_live;
   logic [ZMAX-1:0][MSG_W-1:0] a_c2v;
   logic [ZMAX-1:0][PRIOR_W-1:0] a_prior;
   logic [ZMAX-1:0][STR_W-1:0] a_strength;
@@ -52,9 +53,9 @@ module cbp_unit_vn_bank
     unit_out <= out_d;
   end
 
-  assign {lane_mask, var_rd_valid, var_rd_word, var_rd_parity, post_rd_valid, post_rd_word,
-          post_rd_parity, a_sum, a_fin, a_sweep, a_init, a_src_parity, a_present, a_word, a_c2v,
-          a_prior, a_strength, b_fin_write, b_sweep_write, b_mu_only, b_parity, b_word,
+  assign {next_lane_mask, var_rd_valid, var_rd_word, var_rd_parity, post_rd_valid, post_rd_word,
+          post_rd_parity, next_sum, next_fin, next_sweep, next_init, next_src_parity, next_present,
+          next_word, a_live, a_c2v, a_prior, a_strength, b_fin_write, b_sweep_write, b_mu_only, b_parity, b_word,
           b_share} = in_q;
   assign out_d = {var_total, var_hd, post_value, post_hd, b_post, share};
 
@@ -63,7 +64,6 @@ module cbp_unit_vn_bank
   ) u_unit (
       .clk(clk),
       .rst_n(rst_n),
-      .lane_mask(lane_mask),
       .var_rd_valid(var_rd_valid),
       .var_rd_word(var_rd_word),
       .var_rd_parity(var_rd_parity),
@@ -74,13 +74,15 @@ module cbp_unit_vn_bank
       .post_rd_parity(post_rd_parity),
       .post_value(post_value),
       .post_hd(post_hd),
-      .a_sum(a_sum),
-      .a_fin(a_fin),
-      .a_sweep(a_sweep),
-      .a_init(a_init),
-      .a_src_parity(a_src_parity),
-      .a_present(a_present),
-      .a_word(a_word),
+      .next_lane_mask(next_lane_mask),
+      .next_sum(next_sum),
+      .next_fin(next_fin),
+      .next_sweep(next_sweep),
+      .next_init(next_init),
+      .next_src_parity(next_src_parity),
+      .next_present(next_present),
+      .next_word(next_word),
+      .a_live(a_live),
       .a_c2v(a_c2v),
       .a_prior(a_prior),
       .a_strength(a_strength),
