@@ -21,6 +21,15 @@ module cbp_vn_array_chk
     input logic [  SLOTS-1:0]                         a_fin,
     input logic                                       a_sweep,
     input logic [  SLOTS-1:0][WORD_W-1:0]             a_word,
+    input logic                                       a_init,
+    input logic [  SLOTS-1:0]                         a_present,
+    input logic [   ZMAX-1:0]                         next_lane_mask,
+    input logic [  SLOTS-1:0]                         next_sum,
+    input logic [  SLOTS-1:0]                         next_fin,
+    input logic                                       next_sweep,
+    input logic                                       next_init,
+    input logic [  SLOTS-1:0]                         next_present,
+    input logic [  SLOTS-1:0][WORD_W-1:0]             next_word,
     input logic [  SLOTS-1:0]                         b_fin_write,
     input logic                                       b_sweep_write,
     input logic [  SLOTS-1:0][WORD_W-1:0]             b_word,
@@ -130,6 +139,70 @@ module cbp_vn_array_chk
       cmd_delay[DELAY-1].valid && cmd_delay[DELAY-1].pass == PASS_VN
       && cmd_delay[DELAY-1].epoch == cmd_epoch |-> sum_matches)
   else $error("current variable-node command issued %0d cycles before has no sum", DELAY);
+
+  // Early stage-A decode against the late one
+  // The banks take their stage-A controls from flops loaded a cycle early. Each one must equal
+  // the decode of sweep_q3 and sum.cmd in stage A, and the lane mask must match the Z of every
+  // stage-A cycle that uses it.
+  logic sum_live;
+  logic [ZMAX-1:0] lane_mask;
+  logic [ZMAX-1:0] early_lane_mask;
+  logic [SLOTS-1:0] early_sum;
+  logic [SLOTS-1:0] early_fin;
+  logic early_sweep;
+  logic early_init;
+  logic [SLOTS-1:0] early_present;
+  logic [SLOTS-1:0][WORD_W-1:0] early_word;
+
+  assign sum_live = sum_cmd.valid && sum_cmd.pass == PASS_VN && sum_cmd.epoch == cmd_epoch;
+
+  always_comb begin
+    for (int j = 0; j < ZMAX; j++) begin
+      lane_mask[j] = j < int'(code_z);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      early_lane_mask <= '0;
+      early_sum <= '0;
+      early_fin <= '0;
+      early_sweep <= 1'b0;
+      early_init <= 1'b0;
+      early_present <= '0;
+      early_word <= '0;
+    end else begin
+      early_lane_mask <= next_lane_mask;
+      early_sum <= next_sum;
+      early_fin <= next_fin;
+      early_sweep <= next_sweep;
+      early_init <= next_init;
+      early_present <= next_present;
+      early_word <= next_word;
+    end
+  end
+
+  a_early_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      early_sweep == a_sweep && early_init == a_init)
+  else $error("early sweep decode differs from stage A");
+
+  a_early_lane_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      a_sweep || a_sum != '0 |-> early_lane_mask == lane_mask)
+  else $error("registered lane mask differs from Z = %0d in stage A", code_z);
+
+  for (genvar k = 0; k < SLOTS; k++) begin : g_early
+    a_early_sum :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        a_sum[k] == (sum_live && early_sum[k]) && a_fin[k] == (sum_live && early_fin[k]))
+    else $error("early sum decode of slot %0d differs from stage A", k);
+
+    a_early_select :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        a_sweep || a_sum[k] |-> early_word[k] == a_word[k] && early_present[k] == a_present[k])
+    else $error("early word or present of slot %0d differs from stage A", k);
+  end
 
   // Any lane of a slot holding the code outside the symmetric range
   function automatic logic msg_out(input logic [ZMAX-1:0][MSG_W-1:0] lanes);
