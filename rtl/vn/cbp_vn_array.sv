@@ -103,11 +103,12 @@ module cbp_vn_array
     end
   end
 
-  // Stage A control, decoded a cycle early
-  // Every bank registers its own copy of these, so no select of stage A fans out from one flop
-  // to all eight banks. The sum slots come from our own copy of the command, which equals
-  // sum.cmd three cycles later, and the epoch test stays in stage A because the epoch can move
-  // in between.
+  // Stage A control, a cycle early
+  // We decode the stage-A controls from sweep_q2 and our own copy of the command, which equals
+  // sum.cmd a cycle later, and every bank registers its own copy. This keeps the Z comparators
+  // and the sweep decode out of stage A, where they fanned out to all eight banks. The epoch
+  // test stays in stage A because the epoch can move in between. The lane mask and present
+  // bits are good from the first sweep on, because the context is loaded with the init sweep.
   logic                         next_sweep;
   logic                         next_init;
   logic [SLOTS-1:0]             next_sum;
@@ -134,6 +135,7 @@ module cbp_vn_array
   end
 
   // Stage A, three cycles after issue
+  // The banks run on the early decode, and this one feeds stage B, the trace and the checker
   logic                         sum_live;
   logic                         a_sweep;
   logic                         a_init;
