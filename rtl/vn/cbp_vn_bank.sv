@@ -1,8 +1,9 @@
 // Variable state of one column bank: up to three columns of 64 lanes in flops.
 // Column sums accumulate in stage A, and finalizes and sweeps write M, the blended prior and the
 // total at the end of stage B. The stage-A controls arrive a cycle early and are registered
-// here, so each bank drives its lanes from its own flops. Check-node reads and posterior reads have their own registered
-// ports, and the bank's share of the weight comes out two cycles after stage B.
+// here, so each bank drives its lanes from its own flops. Check-node reads and posterior reads
+// have their own registered ports, and the bank's share of the weight comes out two cycles after
+// stage B.
 module cbp_vn_bank
   import cbp_pkg::*;
 #(
