@@ -1,13 +1,14 @@
 # Place and route of the units on ASAP7, one flow run per unit at a reduced lane count
 
 PNR_WORK := $(CURDIR)/build/pnr
-PNR_RUNS := csr iter_ctrl cn_array bank_mgr msg_store vn_array stream
+PNR_RUNS := csr iter_ctrl cn_array cfg_loader bank_mgr msg_store vn_array stream
 PNR_CORES ?= 2
 
 # Units of each run, placed side by side in one wrapper
 PNR_UNITS_csr := cbp_csr
 PNR_UNITS_iter_ctrl := cbp_iter_ctrl
 PNR_UNITS_cn_array := cbp_cn_array
+PNR_UNITS_cfg_loader := cbp_cfg_loader
 PNR_UNITS_bank_mgr := cbp_bank_mgr
 PNR_UNITS_msg_store := cbp_msg_store
 PNR_UNITS_vn_array := cbp_vn_array
@@ -17,6 +18,7 @@ PNR_UNITS_stream := cbp_ingress cbp_relay_sel cbp_egress
 PNR_LANES_csr := 64
 PNR_LANES_iter_ctrl := 64
 PNR_LANES_cn_array := 2
+PNR_LANES_cfg_loader := 2
 PNR_LANES_bank_mgr := 2
 PNR_LANES_msg_store := 2
 PNR_LANES_vn_array := 2
@@ -26,6 +28,7 @@ PNR_LANES_stream := 8
 PNR_FLOOR_csr :=
 PNR_FLOOR_iter_ctrl :=
 PNR_FLOOR_cn_array :=
+PNR_FLOOR_cfg_loader :=
 PNR_FLOOR_bank_mgr :=
 PNR_FLOOR_msg_store :=
 PNR_FLOOR_vn_array :=

@@ -8,8 +8,12 @@ from pathlib import Path
 FIELDS = ["cells", "area", "setup WC", "hold WC", "setup BC", "hold BC", "unrouted"]
 
 
+class ReportError(Exception):
+    pass
+
+
 def fail(message):
-    sys.exit(f"pnr_report: {message}")
+    raise ReportError(message)
 
 
 def read_summary(path):
@@ -68,19 +72,27 @@ def lanes(run):
 
 def main(runs):
     if not runs:
-        fail("no run folder given")
+        sys.exit("pnr_report: no run folder given")
     header = f"{'run':<10} {'lanes':>5} {'cells':>7} {'area um2':>9} {'setup WC':>9} {'hold WC':>8} " \
              f"{'setup BC':>9} {'hold BC':>8} {'unrouted':>8} {'DRC':>5}  result"
     print(header)
     failed = False
     for run in map(Path, runs):
         reports = run / "reports/asap7/cbp/base"
-        values = read_summary(reports / "cbp_pnr_summary.txt")
-        drc = drc_count(reports / "5_route_drc.rpt", run / "logs/asap7/cbp/base/5_2_route.log")
+        try:
+            values = read_summary(reports / "cbp_pnr_summary.txt")
+            drc = drc_count(reports / "5_route_drc.rpt", run / "logs/asap7/cbp/base/5_2_route.log")
+            run_lanes = lanes(run)
+        except ReportError as error:
+            # A run without its reports fails, and the rest are still listed
+            failed = True
+            print(f"{run.name:<10} {'':>5} {'':>7} {'':>9} {'':>9} {'':>8} {'':>9} {'':>8} {'':>8} "
+                  f"{'':>5}  FAIL: {error}")
+            continue
         slacks = [values[f] for f in FIELDS[2:6]]
         clean = min(slacks) >= 0 and values["unrouted"] == 0 and drc == 0
         failed |= not clean
-        print(f"{run.name:<10} {lanes(run):>5} {values['cells']:>7.0f} {values['area']:>9.1f} "
+        print(f"{run.name:<10} {run_lanes:>5} {values['cells']:>7.0f} {values['area']:>9.1f} "
               f"{slacks[0]:>9.1f} {slacks[1]:>8.1f} {slacks[2]:>9.1f} {slacks[3]:>8.1f} "
               f"{values['unrouted']:>8.0f} {drc:>5}  {'clean' if clean else 'FAIL'}")
     return 1 if failed else 0

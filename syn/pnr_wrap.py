@@ -32,7 +32,7 @@ def interface_signals(name):
 
 
 def unit_header(unit):
-    """Return (parameter names, plain port lines, [(interface, modport, port)]) of a unit."""
+    """Return (parameter names, localparam lines, plain port lines, [(interface, modport, port)])."""
     paths = list((ROOT / "rtl").glob(f"*/{unit}.sv"))
     if len(paths) != 1:
         raise SystemExit(f"no single source file for {unit}")
@@ -41,8 +41,23 @@ def unit_header(unit):
     if not header:
         raise SystemExit(f"{unit}: module header not found")
     head = header.group(1)
-    params = re.findall(r"parameter\s+bit\s+(\w+)", head)
-    ports_text = head.rsplit("(", 1)[1] if params else head.split("(", 1)[1]
+
+    # Parameter list, closed by the parenthesis that balances its opening one
+    param_text = ""
+    ports_text = head.split("(", 1)[1]
+    if "#(" in head:
+        start = head.index("#(") + 2
+        depth = 1
+        for end in range(start, len(head)):
+            depth += {"(": 1, ")": -1}.get(head[end], 0)
+            if depth == 0:
+                break
+        param_text = head[start:end]
+        ports_text = head[end + 1:].split("(", 1)[1]
+    params = re.findall(r"\bparameter\s+bit\s+(\w+)", param_text)
+    locals_ = [" ".join(item.split()) for item in param_text.split(",")
+               if item.split() and item.split()[0] == "localparam"]
+
     plain = []
     buses = []
     for item in ports_text.split(","):
@@ -56,7 +71,7 @@ def unit_header(unit):
             plain.append(item)
         else:
             raise SystemExit(f"{unit}: cannot parse port '{item}'")
-    return params, plain, buses
+    return params, locals_, plain, buses
 
 
 def wrapper(name, units):
@@ -65,10 +80,14 @@ def wrapper(name, units):
     With more than one unit every other port takes the unit name without cbp_ as a prefix.
     """
     ports = ["input logic clk", "input logic rst_n"]
+    header_locals = []
     body = []
     for unit in units:
         prefix = f"{unit.removeprefix('cbp_')}_" if len(units) > 1 else ""
-        params, plain, buses = unit_header(unit)
+        params, locals_, plain, buses = unit_header(unit)
+        for line in locals_:
+            if line not in header_locals:
+                header_locals.append(line)
         connections = ["      .clk(clk)", "      .rst_n(rst_n)"]
         for port in plain:
             port_name = port.split()[-1]
@@ -100,7 +119,7 @@ def wrapper(name, units):
              "  import cbp_pkg::*;",
              "#(",
              "    parameter bit RELAY = 1'b1,",
-             "    parameter bit POSTERIOR_EXPORT = 1'b1",
+             ",\n".join(["    parameter bit POSTERIOR_EXPORT = 1'b1"] + [f"    {line}" for line in header_locals]),
              ") (",
              ",\n".join(f"    {p}" for p in ports),
              ");",
