@@ -22,7 +22,7 @@ PNR_LANES_cfg_loader := 2
 PNR_LANES_bank_mgr := 2
 PNR_LANES_msg_store := 2
 PNR_LANES_vn_array := 2
-PNR_LANES_stream := 8
+PNR_LANES_stream := 2
 
 # Floorplan settings of a run where those of syn/config.mk do not fit
 PNR_FLOOR_csr :=
@@ -32,7 +32,9 @@ PNR_FLOOR_cfg_loader :=
 PNR_FLOOR_bank_mgr :=
 PNR_FLOOR_msg_store :=
 PNR_FLOOR_vn_array :=
-PNR_FLOOR_stream :=
+# The stream units at 2 lanes have about 2,500 port bits for 8,600 cells. We lower the
+# utilization so the die edge has room for every pin.
+PNR_FLOOR_stream := CORE_UTILIZATION=25
 
 PNR_RTL_FILES = $(addprefix $(CURDIR)/,$(filter %.sv %.v,$(file < $(CURDIR)/rtl/cbp.f)))
 PNR_FLOW = $(MAKE) -C $(PNR_WORK)/$* -f $(FLOW_HOME)/Makefile \
