@@ -55,7 +55,7 @@ def unit_header(unit):
         param_text = head[start:end]
         ports_text = head[end + 1:].split("(", 1)[1]
     params = re.findall(r"\bparameter\s+bit\s+(\w+)", param_text)
-    locals_ = [" ".join(item.split()) for item in param_text.split(",")
+    local_params = [" ".join(item.split()) for item in param_text.split(",")
                if item.split() and item.split()[0] == "localparam"]
 
     plain = []
@@ -71,7 +71,7 @@ def unit_header(unit):
             plain.append(item)
         else:
             raise SystemExit(f"{unit}: cannot parse port '{item}'")
-    return params, locals_, plain, buses
+    return params, local_params, plain, buses
 
 
 def wrapper(name, units):
@@ -80,14 +80,14 @@ def wrapper(name, units):
     With more than one unit every other port takes the unit name without cbp_ as a prefix.
     """
     ports = ["input logic clk", "input logic rst_n"]
-    header_locals = []
+    wrapper_local_params = []
     body = []
     for unit in units:
         prefix = f"{unit.removeprefix('cbp_')}_" if len(units) > 1 else ""
-        params, locals_, plain, buses = unit_header(unit)
-        for line in locals_:
-            if line not in header_locals:
-                header_locals.append(line)
+        params, local_params, plain, buses = unit_header(unit)
+        for line in local_params:
+            if line not in wrapper_local_params:
+                wrapper_local_params.append(line)
         connections = ["      .clk(clk)", "      .rst_n(rst_n)"]
         for port in plain:
             port_name = port.split()[-1]
@@ -119,7 +119,7 @@ def wrapper(name, units):
              "  import cbp_pkg::*;",
              "#(",
              "    parameter bit RELAY = 1'b1,",
-             ",\n".join(["    parameter bit POSTERIOR_EXPORT = 1'b1"] + [f"    {line}" for line in header_locals]),
+             ",\n".join(["    parameter bit POSTERIOR_EXPORT = 1'b1"] + [f"    {line}" for line in wrapper_local_params]),
              ") (",
              ",\n".join(f"    {p}" for p in ports),
              ");",
