@@ -58,7 +58,7 @@ module cbp_vn_bank
     output logic signed [BANK_SHARE_W-1:0] share
 );
 
-  localparam int unsigned GROUPS = (ZMAX + GROUP - 1) / GROUP;
+  localparam int unsigned GROUPS = ZMAX / GROUP;
 
   typedef logic [ZMAX-1:0][POST_W-1:0] lanes_t;
 
@@ -254,10 +254,8 @@ module cbp_vn_bank
     for (int group = 0; group < GROUPS; group++) begin
       group_share[group] = '0;
       for (int lane = 0; lane < GROUP; lane++) begin
-        if (group * GROUP + lane < ZMAX) begin
-          group_share[group] += b_post[group*GROUP+lane][POST_W-1] ?
-              GROUP_SHARE_W'($signed(b_prior[group*GROUP+lane])) : '0;
-        end
+        group_share[group] += b_post[group*GROUP+lane][POST_W-1] ?
+            GROUP_SHARE_W'($signed(b_prior[group*GROUP+lane])) : '0;
       end
     end
     bank_share = '0;
