@@ -4,6 +4,7 @@ Known issues
 Every open problem of the block is listed here with its reason: features or checks that are not
 complete, weaknesses found in review, failing tests, and targets that are missed or not
 measured. ``dv/known_failures.txt`` lists the tests that are allowed to fail, and it is empty.
+No known fault corrupts a correction or hangs the block.
 
 Checks not complete
 -------------------
@@ -13,25 +14,24 @@ Checks not complete
 
    * - item
      - state
-   * - full-size synthesis
-     - ``make synth`` of the whole block has not finished. Yosys was stopped by the out-of-memory
-       killer after technology mapping (7 GB of its own on a shared 24 GB machine), because the
-       front end makes a separate copy of every instance and the eight variable-node banks alone
-       map to about 930,000 cells. Every unit was synthesized and timed on its own instead
-       (``syn/README.rst``), so paths between units and from the ports are not timed yet.
+   * - whole-block timing at 575 MHz
+     - ``make synth`` of the whole block (2,021,482 cells) ran once, before the fixes of its two
+       failing paths, and missed 575 MHz by 321.7 ps at the slow corner before placement. Both
+       paths are fixed in the RTL, and the fixed units were timed on their own, but the whole
+       block has not been synthesized again (``syn/README.rst``, Results and Timing fixes).
    * - layout
-     - Only the register file (``cbp_csr``, 2,834 cells) has been laid out, and it is clean at
-       both corners. The controller run (13,457 cells) was stopped in detailed routing, and the
-       check-node array, the stream units, the message store, the variable-node array and the
-       bank manager have not been laid out. The bank manager keeps 106,504 cells even at 2
-       lanes and must be split before it fits one run. ``syn/README.rst`` lists every run.
-   * - gate-level check
-     - ``make gate`` has not passed. Its testbench passes on the 8-lane RTL (``make
-       gate-rtl``), but the 534,471-cell netlist of the 8-lane top level, which takes about two
-       hours to synthesize, was never simulated.
-   * - builds below 8 lanes
-     - With ``CBP_LANES`` below 8 the export buffer selects 64 bits from a narrower column and
-       the build does not compile.
+     - ``make pnr`` does not pass. Of its eight runs only ``csr`` and ``cn_array`` finished,
+       both clean at both corners. ``iter_ctrl`` and ``stream`` were in detailed routing when
+       work stopped, ``msg_store`` was stopped twice in detailed routing by the machine running
+       out of memory, and ``vn_array`` and ``cfg_loader`` were synthesized only. None of them had
+       failed a check. The bank manager cannot be laid out at a reduced lane count: at 2 lanes it
+       is 101,615 cells, because its strength tables fall under the RAM wrapper's 4,096-bit
+       flop limit and are built from flops. Laying it out needs a way to keep reduced tables on
+       the macros and the loader laid out as a block of its own.
+   * - gate-level check at full size
+     - ``make gate`` passes on the synthesized top level at 2 lanes. The full-size netlist
+       (about 2 million cells) and the 8-lane one were never simulated in Icarus, because a
+       run would take many hours.
    * - formal step proof
      - The ``steps`` proof of ``make formal`` is bounded at 64 cycles from reset. Neither pdr nor
        k-induction closed it within the time the target may take. Later steps are checked by the
@@ -43,15 +43,20 @@ Checks not complete
    * - coverage of the counter saturation
      - The saturating arm of the 32-bit event counters in ``cbp_csr`` needs 2^32 events and is
        never hit. It is left uncovered rather than excluded, because it can be reached.
-   * - coverage of the ``ITER_NEXT`` clamp
-     - No case writes 0 to ``ITER_NEXT``, so the clamp to 1 in ``cbp_csr`` is not covered.
-   * - mutant run time
-     - ``make mutants`` took 31 minutes on eight cores shared with other jobs. On an idle machine
-       we expect 12 to 14 minutes, and about 45 minutes on two cores.
    * - mutant waivers
      - m07 (wrong only in the first cycle after reset, which every decode start clears) and m13
        (the result's ``cut_off`` field has no reader). Both reasons are in
        ``dv/mutants/table.tsv``.
+   * - two VN array assertions never shown to fire
+     - ``a_stale_sum`` and ``a_stale_fin`` of ``cbp_vn_array_chk`` check that a sum of an
+       earlier epoch is dropped, but no top-level case delivers a sum to the array after an
+       epoch change. For the same reason, a fault that removes the epoch term of ``sum_live`` or
+       ties ``b_live`` high in ``cbp_vn_array.sv`` passed every case it was tried on. A unit test
+       that drops a pass with sums in flight would close this.
+   * - swap model shortcuts
+     - The swap model of ``dv/model/banks.py`` leaves ``STATUS.QUEUED`` clear in a read in the
+       cycle a queued decode starts when that cycle directly follows the last beat. Only the soak
+       generator corrects this, so directed cases avoid such reads.
 
 Not tested
 ----------
@@ -61,15 +66,15 @@ Not tested
 
    * - case
      - reason
-   * - reset in the same cycle as a swap write or a first configuration beat
-     - No case puts them in one cycle.
-   * - a packet carried on across a reset
-     - The readout controller always drops a packet that a reset cuts.
-   * - hold-off by a queued all-zero or rejected syndrome
-     - The specification states it, and the RTL holds the port off for every queued syndrome,
-       but no case checks it.
    * - ``ERROR.SWAP_REFUSED`` cleared in the cycle of a new refusal
      - One AXI4-Lite master cannot put the clear and the refusing write in one cycle.
+   * - reset while a load waits at a held-off configuration port
+     - The host model runs its commands one at a time, so no reset lands while a load command
+       is blocked.
+   * - extra reads of the c2v banks
+     - ``a_read_returns_last_write`` checks what every needed read returns, not that no other
+       read happens. A spurious read has no effect unless it meets a write, which
+       ``a_bank_one_access`` catches.
 
 Weaknesses found in review
 --------------------------
@@ -85,27 +90,15 @@ Weaknesses found in review
        row states need flops for their two merge ports, but the variable state should sit behind
        the RAM wrapper. This is most of the block's area and the reason it cannot go through
        layout whole.
-   * - assertions that restate an assignment
-     - Seven checker assertions cannot fail, because they compare two signals that the RTL
-       assigns from the same expression: ``take_pairs_start`` and ``command_epoch``
-       (``cbp_iter_ctrl_chk``), ``a_read_only_cn`` (``cbp_msg_store_chk``),
-       ``handoff_is_handshake`` (``cbp_relay_sel_chk``), and ``ready_is_not_full``,
-       ``rejected_matches_tags`` and ``queued_status`` (``cbp_ingress_chk``). They are not
-       counted as checks of the handshakes.
    * - unused ``cut_off`` field
      - The selector hands a ``cut_off`` flag to the egress, which does not read it. The cut-off
        counter is fed by the controller.
-   * - bare bit ranges in the loader
-     - Header and ordering-entry fields are written as bit ranges in ``cbp_cfg_loader`` and
-       ``cbp_sched_builder``, and the entry layout is kept in both files.
-   * - ports deep into the block
-     - ``m_cor_tready`` reaches the controller's next state through the handoff in one cycle,
-       the last syndrome beat feeds the 768-bit all-zero test directly, and ``rst_n`` gates the
-       ready and valid outputs combinationally. The SDC gives these ports 30 % of the period, and
-       they are not timed until the full-size synthesis finishes.
+   * - lane counts
+     - ``CBP_LANES`` must be a power of two from 1 to 64, because the rotator's wrap barrel turns
+       modulo 2^levels. Other values stop elaboration.
    * - loader CRC path
      - +154 ps before placement in the unit synthesis of ``cbp_cfg_loader``, the thinnest
-       margin found.
+       unit margin found.
 
 Targets
 -------
@@ -116,10 +109,10 @@ Targets
    * - target
      - state
    * - 575 MHz on ASAP7
-     - Not measured for the whole block, because the full-size synthesis has not finished. Every
-       unit has positive slack before placement in its own synthesis (worst +154 ps, the
-       configuration loader), after the loader's ordering checks were rewritten from about
-       -950 ps.
+     - Missed on the last whole-block run (-321.7 ps before placement, before the fixes of
+       both failing paths). After the fixes the variable-node bank has +217.2 ps at 64 lanes and
+       the array +192.2 ps at 16 lanes, and the two finished layouts are clean, but the whole
+       block has not been timed again.
    * - median latency of converged decodes at most 350 cycles
      - Met: 119 cycles over 60 decodes of the maximum code at 1 % (case ``latency_max``,
        ``make test``).

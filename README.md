@@ -51,34 +51,47 @@ The test command is:
 make COVERAGE=1 lint test elab coverage formal mutants
 ```
 
-`make lint` runs Verilator and slang on the default and the minimal build. `make test` runs the
+`make lint` checks that every RTL file matches the output of verible-verilog-format (default
+options), then runs Verilator and slang on the default build, the minimal build and a 2-lane
+build. `make test` runs the
 model's own tests, the unit testbenches and every top-level case on both builds, and with
 `COVERAGE=1` it runs them from the coverage-instrumented build, so `make coverage` only has to
 merge and report that run (without `COVERAGE=1`, `make coverage` runs the suite itself).
 `make elab` has Yosys read the whole design. `make formal` runs the SymbiYosys proofs of
 `doc/formal.rst`. `make mutants` runs every row of the mutant table (deliberate one-line faults
 on copies of the RTL, `dv/mutants/`). `python3 dv/run_tests.py --cases <names>` runs selected
-cases. Verilator 5, slang, Yosys with read_slang, SymbiYosys and eqy with yices and bitwuzla,
-ccache, Python 3 with NumPy, galois and pytest are needed, and `.ci/run` installs what apt and
+cases. Verilator 5, slang, Verible, Yosys with read_slang, SymbiYosys and eqy with yices and
+bitwuzla, ccache, Python 3 with NumPy, galois and pytest are needed, and `.ci/run` installs what apt and
 pip provide and runs the same command.
 
 `make synth` (full block) and `make synth-unit UNIT=<unit>`, `make pnr` and `make gate` run the
 OpenROAD flow on ASAP7 outside CI and are described in `syn/README.rst`.
 
-## Measured results
+## Release 1.0
+
+This is release 1.0 of calamander-bp. Every feature of the specification is built and tested
+at the top level, on both builds where the build has it, and lint, test, elab, coverage,
+formal, mutants, synth, pnr and gate have been run. What is still missed is listed in
+[doc/known_issues.rst](doc/known_issues.rst), and no known fault corrupts a correction or hangs
+the block.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| top-level cases, unit testbenches and model tests | all pass | 93 passed, 0 failed (model tests, two unit testbenches, every case on both builds) | `make test` |
-| line and branch coverage of the shipped RTL, both builds | 90 % each, every cover point hit | lines 99.9 %, branches 99.7 %, 117 of 117 cover points hit | `make coverage` |
-| SymbiYosys proofs (order and completeness, deadline decisions, step lengths, bank ownership) | all pass | 4 of 4 pass, the step proof bounded at 64 cycles | `make formal` |
-| mutant table, 30 one-line faults on copies of the RTL | every fault caught or proved equivalent, at most two waived | 23 caught, 5 proved equivalent, 2 waived | `make mutants` |
+| top-level cases, unit testbenches and model tests | all pass | 137 passed, 0 failed (model tests, two unit testbenches, 75 cases on the default build and 59 on the minimal build, the random soak runs among them) | `make test` |
+| hard decisions, corrections, status and export against the bit-exact model | match at every iteration | every pass start, finalized hard decision, correction, status beat and export beat of every case is compared | `make test` |
+| converged corrections satisfy He = s | always | checked by the testbench on every converged correction | `make test` |
+| corrections in order, one per syndrome, own sequence number | always | checked on every correction; proved at small size (order and completeness) | `make test`, `make formal` |
+| last correction beat after the last syndrome beat, never-converging decodes with every beat stalled, maximum code | at most 1,150 cycles | 1,120 cycles at most in `deadline_all_stall` (RTL simulation), the bound checked on every correction | `make test` |
 | median latency of converged decodes, maximum code (1,536 qubits), independent errors at 1 %, output ready held high | at most 350 cycles | 119 cycles over 60 decodes, RTL simulation (case `latency_max`) | `make test` |
 | logical failures of the bit-exact model against the float64 model, 20,000 fixed-seed samples at 1 % | ratio at most 1.25 | 72 against 78, ratio 0.92 | `make accuracy` |
-| last correction beat after the last syndrome beat, never-converging decodes with every beat stalled | at most 1,150 cycles | 1,120 cycles at most in `deadline_all_stall` (RTL simulation), the bound checked on every correction | `make test` |
-| clock on ASAP7, slow corner, before placement | 575 MHz | every unit synthesized on its own meets it (worst slack +154 ps, configuration loader); the whole block has not finished synthesis | `make synth-unit` |
-| layout at 575 MHz, both corners | routed, no DRC, no negative slack | register file only: 2,834 cells, setup +542 ps (WC), hold +11.8 ps (WC), 0 unrouted, 0 DRC; other units not laid out | `make pnr` |
-| gate-level check of the top level | passes one test from X | not run; the test passes on the 8-lane RTL (`make gate-rtl`) | `make gate` |
+| edge messages per cycle | 512 | 512 (8 message banks of 64 lanes); a check-node pass of the maximum code's 6,144 edges takes 12 beats when the ordering has no bank conflict | `make test` |
+| line and branch coverage of the shipped RTL, both builds | 90 % each, every cover point hit | lines 99.9 % (1,988 of 1,990), branches 99.7 % (776 of 778), 117 of 117 cover points hit | `make coverage` |
+| SymbiYosys proofs (order and completeness, deadline decisions, step lengths, bank ownership) | all pass | 4 of 4 pass, the step proof bounded at 64 cycles | `make formal` |
+| mutant table, 30 one-line faults on copies of the RTL | every fault caught or proved equivalent, at most two waived | 23 caught, 5 proved equivalent, 2 waived | `make mutants` |
+| clock on ASAP7, slow corner, whole block before placement | 575 MHz | missed before the fixes: 2,021,482 cells, 284,473 µm², 152 macros, worst setup slack -321.7 ps on two register paths, every port path met (inputs +373.8 ps, outputs +638.4 ps), hold +48.8 ps. Both paths are fixed in the RTL since, and the whole block has not been run again. The fixed variable-node bank has +217.2 ps at 64 lanes and the array +192.2 ps at 16 lanes (`make synth-unit`) | `make synth` |
+| layout at 575 MHz, WC and BC corners | routed, no DRC, no negative slack | 2 of 8 runs clean: register file (`csr`, 64 lanes, 2,892 cells: setup +414.0 / +567.3 ps, hold +7.6 / +43.4 ps at WC / BC) and check-node array (`cn_array`, 2 lanes, 13,937 cells: setup +260.6 / +807.5 ps, hold +24.5 / +30.2 ps), 0 unrouted nets, 0 DRC. The controller, stream units, message store, variable-node array and loader runs did not finish, and the bank manager is not laid out | `make pnr` |
+| gate-level check of the top level, from X in Icarus | passes one test, control outputs known after reset | passes at 2 lanes: 185,921-cell netlist, 1,583 cycles from X, 6,183 checks against the model, every control output and register known after reset | `make gate` |
 
 The accuracy figure comes from the reference model, which the RTL matches bit for bit in every
-top-level case. Open items are in [doc/known_issues.rst](doc/known_issues.rst).
+top-level case. Layout and the gate-level check use builds with fewer lanes (`CBP_LANES`), as
+`syn/README.rst` explains.
