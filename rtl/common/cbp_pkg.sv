@@ -358,7 +358,6 @@ package cbp_pkg;
     logic                       rejected;
     logic                       seq_gap;
     logic                       export_skipped;
-    logic                       cut_off;
     logic [LEGCNT_W-1:0]        legs;
     logic [ITER_W-1:0]          iterations;
     logic signed [WEIGHT_W-1:0] weight;

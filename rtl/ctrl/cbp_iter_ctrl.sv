@@ -641,14 +641,13 @@ module cbp_iter_ctrl
   assign sel.cand_unsat = check.unsat;
   assign sel.stop = stop;
   assign sel.stop_parity = stop_open ? 1'b0 : ~pend_num_q[0];
-  assign sel.stop_cut_off = stop_open || stop_cut;
   assign sel.stop_legs = stop_open ? '0 :
       (pend_cand_q ? LEGCNT_W'(pend_cand_leg_q) + 1'b1 : legs_cand_q);
   assign sel.stop_iterations = (iter_count > PASS_W'(255)) ? ITER_W'(255) : iter_count[ITER_W-1:0];
 
   // Registers
   assign csr.busy = take || busy_q;
-  assign csr.ev_cut_off = stop && sel.stop_cut_off;
+  assign csr.ev_cut_off = stop && (stop_open || stop_cut);
   assign csr.ev_iterations = stop;
   assign csr.ev_iterations_count = sel.stop_iterations;
 

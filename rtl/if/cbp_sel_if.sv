@@ -17,7 +17,6 @@ interface cbp_sel_if;
 
   logic                    stop;
   logic                    stop_parity;
-  logic                    stop_cut_off;
   logic     [LEGCNT_W-1:0] stop_legs;
   logic     [  ITER_W-1:0] stop_iterations;
 
@@ -38,7 +37,6 @@ interface cbp_sel_if;
       output cand_unsat,
       output stop,
       output stop_parity,
-      output stop_cut_off,
       output stop_legs,
       output stop_iterations,
       input busy,
@@ -55,7 +53,6 @@ interface cbp_sel_if;
       input cand_unsat,
       input stop,
       input stop_parity,
-      input stop_cut_off,
       input stop_legs,
       input stop_iterations,
       output busy,

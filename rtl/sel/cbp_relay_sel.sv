@@ -69,7 +69,6 @@ module cbp_relay_sel
   logic        [ COUNT_W-1:0]             since_stop_q;
   logic                                   result_valid_q;
   logic                                   export_skipped_q;
-  logic                                   cut_off_q;
   logic        [LEGCNT_W-1:0]             legs_q;
   logic        [  ITER_W-1:0]             iterations_q;
   logic                                   handoff;
@@ -246,7 +245,6 @@ module cbp_relay_sel
       since_stop_q <= '0;
       result_valid_q <= 1'b0;
       export_skipped_q <= 1'b0;
-      cut_off_q <= 1'b0;
       legs_q <= '0;
       iterations_q <= '0;
     end else begin
@@ -264,7 +262,6 @@ module cbp_relay_sel
         age_q <= age_inc(sel.age);
         result_valid_q <= sel.direct;
         export_skipped_q <= 1'b0;
-        cut_off_q <= 1'b0;
         legs_q <= '0;
         iterations_q <= '0;
       end
@@ -272,7 +269,6 @@ module cbp_relay_sel
         counting_q <= 1'b1;
         since_stop_q <= COUNT_W'(1);
         export_skipped_q <= POSTERIOR_EXPORT && !exp.free;
-        cut_off_q <= sel.stop_cut_off;
         legs_q <= sel.stop_legs;
         iterations_q <= sel.stop_iterations;
       end else if (counting_q) begin
@@ -306,7 +302,6 @@ module cbp_relay_sel
     end else begin
       result.result.converged = best_conv_q;
       result.result.export_skipped = export_skipped_q;
-      result.result.cut_off = cut_off_q;
       result.result.legs = legs_q;
       result.result.iterations = iterations_q;
       result.result.weight = best_w_q;
