@@ -67,13 +67,13 @@ pip provide and runs the same command.
 `make synth` (full block) and `make synth-unit UNIT=<unit>`, `make pnr` and `make gate` run the
 OpenROAD flow on ASAP7 outside CI and are described in `syn/README.rst`.
 
-## Release 1.0
+## Results
 
-This is release 1.0 of calamander-bp. Every feature of the specification is built and tested
-at the top level, on both builds where the build has it, and lint, test, elab, coverage,
-formal, mutants, synth, pnr and gate have been run. What is still missed is listed in
-[doc/known_issues.rst](doc/known_issues.rst), and no known fault corrupts a correction or hangs
-the block.
+The block is not released yet. A release needs `make pnr` to pass and the whole block to meet
+575 MHz, and neither has been shown (see [doc/known_issues.rst](doc/known_issues.rst)). Every
+feature of the specification is built and tested at the top level, on both builds where the build
+has it. The table gives every target with the figure last measured and the make target that
+measured it.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
