@@ -315,10 +315,10 @@ def test_of(path, text):
     return "dv/tests/cases/" + CASE_TESTS[path]
 
 
-def draw(pool, taken, per_class, word):
-    """Takes one control and one datapath line of every unit first, then fills each class."""
+def draw(pool, taken, per_class, word, kinds=("control", "datapath")):
+    """Takes one line of each class of every unit first, then fills each class."""
     order = {}
-    for kind in ("control", "datapath"):
+    for kind in kinds:
         keys = [f"{row['file']}:{row['line']}" for row in pool if row["class"] == kind]
         order[kind] = shuffled(keys, word)
     by_key = {f"{row['file']}:{row['line']}": row for row in pool}
@@ -332,14 +332,14 @@ def draw(pool, taken, per_class, word):
         count[by_key[key]["class"]] += 1
 
     for unit in UNITS:
-        for kind in ("control", "datapath"):
+        for kind in kinds:
             if count[kind] >= per_class:
                 continue
             for key in order[kind]:
                 if key not in taken and by_key[key]["unit"] == unit:
                     take(key)
                     break
-    for kind in ("control", "datapath"):
+    for kind in kinds:
         for key in order[kind]:
             if count[kind] >= per_class:
                 break
@@ -365,6 +365,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--add", type=int, default=0,
                         help="append this many rows per class to the existing table")
+    parser.add_argument("--class", dest="kind", choices=["control", "datapath"],
+                        help="with --add, draw rows of this class only")
     parser.add_argument("--list", action="store_true",
                         help="print the candidate counts per unit and class and stop")
     args = parser.parse_args()
@@ -381,16 +383,27 @@ def main():
         sys.exit(f"{TABLE.relative_to(ROOT)} exists: the lines are drawn once, use --add to extend")
     existing = read_table() if TABLE.exists() else []
     taken = {f"{row['file']}:{row['line']}" for row in existing}
+    # Edits move drawn lines, so a candidate that holds a drawn statement counts as taken too
+    drawn = {(row["file"], " ".join(row["old"].split())) for row in existing}
+    taken |= {f"{row['file']}:{row['line']}" for row in pool
+              if (row["file"], " ".join(row["text"].split())) in drawn}
     per_class = args.add if existing else PER_CLASS
     # A later draw uses its own random source so that it never repeats the first order
     word = RANDOM_WORD if not existing else f"{RANDOM_WORD}-{len(existing)}"
 
+    kinds = (args.kind,) if args.kind else ("control", "datapath")
+    if args.kind and not existing:
+        sys.exit("--class applies to --add only: the first draw takes both classes")
+
+    # Rows that left the table keep their ids unused, so a new row is numbered after the last id
+    # and its operator index follows that number
     rows = list(existing)
-    for row in draw(pool, taken, per_class, word):
-        index = len(rows)
-        operator, new_text = pick_operator(row, index)
+    last_id = max((int(row["id"][1:]) for row in existing), default=0)
+    for row in draw(pool, taken, per_class, word, kinds):
+        last_id += 1
+        operator, new_text = pick_operator(row, last_id - 1)
         rows.append({
-            "id": f"m{index + 1:02d}",
+            "id": f"m{last_id:02d}",
             "unit": row["unit"],
             "file": row["file"],
             "line": row["line"],
