@@ -1,4 +1,6 @@
-// Exclusive ownership of a table bank between the loader and the syndromes bound to it
+// Exclusive ownership of a table bank between the loader and the syndromes bound to it. The
+// prior and strength RAMs hold both table banks, so a write is placed by the bank bit of its
+// address.
 module cbp_formal_bank
   import cbp_pkg::*;
   import cbp_formal_pkg::*;
@@ -38,6 +40,7 @@ module cbp_formal_bank
   localparam int unsigned COUNT_W = 3;
 
   cbp_csr_if csr_bus ();
+  cbp_load_if load_bus ();
   cbp_tbl_if tbl_bus ();
   cbp_prior_if prior_bus ();
   cbp_syn_if syn_bus ();
@@ -75,15 +78,24 @@ module cbp_formal_bank
   assign prior_bus.rd_word = '0;
   assign prior_bus.rd_leg = '0;
 
-  cbp_bank_mgr #(
+  cbp_cfg_loader #(
       .RELAY(1'b1)
-  ) u_bank_mgr (
+  ) u_cfg_loader (
       .clk(clk),
       .rst_n(rst_n),
       .s_cfg_tvalid(s_cfg_tvalid),
       .s_cfg_tready(s_cfg_tready),
       .s_cfg_tdata(s_cfg_tdata),
       .s_cfg_tlast(s_cfg_tlast),
+      .load(load_bus.ldr)
+  );
+
+  cbp_bank_mgr #(
+      .RELAY(1'b1)
+  ) u_bank_mgr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(load_bus.mgr),
       .csr(csr_bus.mgr),
       .tbl(tbl_bus.mgr),
       .prior(prior_bus.mgr)
@@ -169,8 +181,13 @@ module cbp_formal_bank
   logic load_first;
   logic active_prev_q;
   logic load_prev_q;
+  // Table writes: prior, strength and schedule RAMs by the bank bit of the write address, and
+  // the slot commit by the load bank
+  logic [3:0] write_en;
+  logic [3:0] write_bank;
   logic write_any;
-  logic write_bank;
+  logic write_bound;
+  logic write_active;
 
   assign cfg_accept  = s_cfg_tvalid && s_cfg_tready;
   assign load_first  = cfg_accept && !in_image_q && !finishing_q;
@@ -187,24 +204,40 @@ module cbp_formal_bank
         in_image_q <= !s_cfg_tlast;
         if (s_cfg_tlast) finishing_q <= 1'b1;
       end
-      if (u_bank_mgr.commit) finishing_q <= 1'b0;
+      if (load_bus.commit) finishing_q <= 1'b0;
       active_prev_q <= tbl_bus.active_bank;
       load_prev_q   <= load_active || load_first;
     end
   end
 
-  assign write_any = u_bank_mgr.prior_we || u_bank_mgr.str_we || u_bank_mgr.sched_we
-      || u_bank_mgr.commit;
-  assign write_bank = u_bank_mgr.load_bank;
+  assign write_en = {load_bus.prior_we, load_bus.str_we, load_bus.sched_we, load_bus.commit};
+  assign write_bank = {
+    load_bus.prior_addr[TBL_PRIOR_ADDR_W-1],
+    load_bus.str_addr[TBL_STR_ADDR_W-1],
+    load_bus.sched_addr[TBL_SCHED_ADDR_W-1],
+    load_bus.load_bank
+  };
+  assign write_any = |write_en;
+
+  always_comb begin
+    write_bound  = 1'b0;
+    write_active = 1'b0;
+    for (int i = 0; i < 4; i++) begin
+      if (write_en[i] && referenced[write_bank[i]]) write_bound = 1'b1;
+      if (write_en[i] && write_bank[i] == tbl_bus.active_bank) write_active = 1'b1;
+    end
+  end
 
   always_comb begin
     if (rst_n) begin
       assert (count_q <= COUNT_W'(DEPTH - 1));
       // No table write into a bank that a syndrome is bound to, and no first beat while one is
-      if (write_any) assert (!referenced[write_bank]);
+      assert (!write_bound);
       if (load_first) assert (!referenced[!tbl_bus.active_bank]);
       // Loads go to the inactive bank, and the active bank stays put during a load
-      if (write_any) assert (write_bank != tbl_bus.active_bank);
+      assert (!write_active);
+      // Every write address carries the load bank
+      if (write_any) assert ((write_en & (write_bank ^ {4{load_bus.load_bank}})) == '0);
       if (started_q && load_prev_q) assert (tbl_bus.active_bank == active_prev_q);
     end
   end
@@ -218,8 +251,8 @@ module cbp_formal_bank
 
   assign decode_holds = u_core.u_relay_sel.busy_q;
   assign ingress_holds = u_core.u_ingress.full_q;
-  assign loader_state = u_bank_mgr.u_cfg_loader.state;
-  assign loading = u_bank_mgr.u_cfg_loader.loading;
+  assign loader_state = u_cfg_loader.state;
+  assign loading = u_cfg_loader.loading;
   assign ctrl_state = u_core.u_iter_ctrl.state_q;
 
   always_comb begin
@@ -254,13 +287,13 @@ module cbp_formal_bank
       assert (in_image_q == (loader_state == 2'd1));
       assert (finishing_q == (loader_state == 2'd2));
       assert (loading == load_active);
-      if (finishing_q) assert (u_bank_mgr.u_cfg_loader.finish_step <= 2'd2);
+      if (finishing_q) assert (u_cfg_loader.finish_step <= 2'd2);
       if (loading) begin
-        assert (u_bank_mgr.load_bank != tbl_bus.active_bank);
-        assert (!referenced[u_bank_mgr.load_bank]);
+        assert (load_bus.load_bank != tbl_bus.active_bank);
+        assert (!referenced[load_bus.load_bank]);
       end
-      if (u_bank_mgr.u_cfg_loader.beat_valid || u_bank_mgr.u_cfg_loader.prior_ready
-          || u_bank_mgr.u_cfg_loader.str_ready || u_bank_mgr.u_cfg_loader.builder_busy) begin
+      if (u_cfg_loader.beat_valid || u_cfg_loader.prior_ready || u_cfg_loader.str_ready
+          || u_cfg_loader.builder_busy) begin
         assert (loading);
       end
     end

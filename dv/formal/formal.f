@@ -5,6 +5,7 @@
 ../../rtl/if/cbp_check_if.sv
 ../../rtl/if/cbp_cmd_if.sv
 ../../rtl/if/cbp_csr_if.sv
+../../rtl/if/cbp_load_if.sv
 ../../rtl/if/cbp_export_if.sv
 ../../rtl/if/cbp_post_if.sv
 ../../rtl/if/cbp_prior_if.sv

@@ -22,10 +22,14 @@ module cbp_bank_mgr_chk
     input logic ctrl_ref_valid,
     input logic ctrl_ref_bank,
 
+    // Table writes, each with the table bank bit of its write address
     input logic       load_bank,
     input logic       prior_we,
+    input logic       prior_bank,
     input logic       str_we,
+    input logic       str_bank,
     input logic       sched_we,
+    input logic       sched_bank,
     input logic       commit,
     input logic       builder_busy,
     input logic [3:0] commit_code,
@@ -45,7 +49,8 @@ module cbp_bank_mgr_chk
   logic            [1:0]      rd_delay;
   logic                       bank0_referenced;
   logic                       bank1_referenced;
-  logic                       table_write;
+  logic                       bank0_write;
+  logic                       bank1_write;
 
   // Own copy of the bank state, rebuilt from the streams and the loader's verdict
   logic                       cfg_accept;
@@ -86,7 +91,10 @@ module cbp_bank_mgr_chk
 
   assign bank0_referenced = (ing_ref_valid && !ing_ref_bank) || (ctrl_ref_valid && !ctrl_ref_bank);
   assign bank1_referenced = (ing_ref_valid && ing_ref_bank) || (ctrl_ref_valid && ctrl_ref_bank);
-  assign table_write = prior_we || str_we || sched_we || commit;
+  assign bank0_write = (prior_we && !prior_bank) || (str_we && !str_bank) ||
+      (sched_we && !sched_bank) || (commit && !load_bank);
+  assign bank1_write = (prior_we && prior_bank) || (str_we && str_bank) ||
+      (sched_we && sched_bank) || (commit && load_bank);
 
   // Image bounds and slot valid bits
   assign cfg_accept = s_cfg_tvalid && s_cfg_tready;
@@ -163,13 +171,15 @@ module cbp_bank_mgr_chk
   a_swap_answered :
   assert property (disable iff (!rst_n) swap_refused == (swap_req && !swap_expected));
 
-  // A referenced bank is never written
+  // A referenced bank is never written, by the bank bit of each write address
   a_bank0_protected :
-  assert property (disable iff (!rst_n) table_write && !load_bank |-> !bank0_referenced);
+  assert property (disable iff (!rst_n) bank0_write |-> !bank0_referenced);
   a_bank1_protected :
-  assert property (disable iff (!rst_n) table_write && load_bank |-> !bank1_referenced);
+  assert property (disable iff (!rst_n) bank1_write |-> !bank1_referenced);
   a_load_into_inactive :
-  assert property (disable iff (!rst_n) table_write |-> load_bank != active_bank);
+  assert property (disable iff (!rst_n) !(active_bank ? bank1_write : bank0_write));
+  a_write_bank_is_load_bank :
+  assert property (disable iff (!rst_n) !(load_bank ? bank0_write : bank1_write));
 
   // Schedule descriptors change only two cycles after a request
   a_sched_latency :

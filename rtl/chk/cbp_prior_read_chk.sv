@@ -1,4 +1,5 @@
-// Assertion on the prior and strength reads: the decode context is stable before every read
+// Assertions on the prior and strength reads: the decode context is stable before every read,
+// and no table RAM is written in the table bank that is being read
 module cbp_prior_read_chk
   import cbp_pkg::*;
 (
@@ -6,7 +7,14 @@ module cbp_prior_read_chk
     input logic             rst_n,
     input logic [SLOTS-1:0] rd_valid,
     input logic             rd_bank,
-    input logic             rd_slot
+    input logic             rd_slot,
+
+    // Table bank bit of the read address (the context copy) and of the write addresses
+    input logic read_bank,
+    input logic prior_we,
+    input logic prior_bank,
+    input logic str_we,
+    input logic str_bank
 );
 
   logic rd_bank_q;
@@ -26,5 +34,11 @@ module cbp_prior_read_chk
   context_stable_at_read :
   assert property (disable iff (!rst_n)
       (|rd_valid) |-> context_seen && rd_bank == rd_bank_q && rd_slot == rd_slot_q);
+
+  // A combined RAM may be read and written in one cycle, but never in the same table bank, so
+  // a read never meets the address being written
+  read_write_banks_differ :
+  assert property (disable iff (!rst_n)
+      (|rd_valid) |-> !(prior_we && prior_bank == read_bank) && !(str_we && str_bank == read_bank));
 
 endmodule

@@ -17,8 +17,12 @@ bind cbp_top cbp_top_chk u_top_chk (
     .budget(csr_bus.settings.budget),
     .active_bank(tbl_bus.active_bank),
     .handoff(result_bus.valid && result_bus.ready),
-    .load_commit(u_bank_mgr.commit),
-    .load_bank(u_bank_mgr.load_bank),
-    .table_write(u_bank_mgr.prior_we || u_bank_mgr.str_we || u_bank_mgr.sched_we
-        || u_bank_mgr.commit)
+    .load_commit(load_bus.commit),
+    .table_write({load_bus.prior_we, load_bus.str_we, load_bus.sched_we, load_bus.commit}),
+    .table_write_bank({
+      load_bus.prior_addr[cbp_pkg::TBL_PRIOR_ADDR_W-1],
+      load_bus.str_addr[cbp_pkg::TBL_STR_ADDR_W-1],
+      load_bus.sched_addr[cbp_pkg::TBL_SCHED_ADDR_W-1],
+      load_bus.load_bank
+    })
 );

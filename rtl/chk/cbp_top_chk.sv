@@ -2,7 +2,9 @@
 // bound and ownership of the table banks
 module cbp_top_chk
   import cbp_pkg::*;
-(
+#(
+    localparam int unsigned TABLE_WRITES = 4
+) (
     input logic clk,
     input logic rst_n,
 
@@ -25,8 +27,11 @@ module cbp_top_chk
     input logic        active_bank,
     input logic        handoff,
     input logic        load_commit,
-    input logic        load_bank,
-    input logic        table_write
+
+    // Table writes (prior, strength and schedule RAMs, slot commit) and the table bank of each,
+    // which for a RAM write is the top bit of its address
+    input logic [TABLE_WRITES-1:0] table_write,
+    input logic [TABLE_WRITES-1:0] table_write_bank
 );
 
   // At most one syndrome in the ingress, one in decode and one in the egress
@@ -60,6 +65,8 @@ module cbp_top_chk
   logic                    finishing_q;
   logic                    load_first;
   logic                    load_busy;
+  logic [TABLE_WRITES-1:0] write_bound;
+  logic [TABLE_WRITES-1:0] write_active;
 
   assign syn_accept = s_syn_tvalid && s_syn_tready;
   assign syn_end = syn_accept && s_syn_tlast;
@@ -68,6 +75,13 @@ module cbp_top_chk
   assign packet_seq = in_packet_q ? first_seq_q : s_syn_seq;
   assign load_first = s_cfg_tvalid && s_cfg_tready && !in_image_q && !finishing_q;
   assign load_busy = in_image_q || finishing_q;
+
+  always_comb begin
+    for (int i = 0; i < TABLE_WRITES; i++) begin
+      write_bound[i]  = table_write[i] && referenced[table_write_bank[i]];
+      write_active[i] = table_write[i] && table_write_bank[i] == active_bank;
+    end
+  end
 
   // Syndromes without a correction, oldest first
   always_ff @(posedge clk) begin
@@ -167,7 +181,7 @@ module cbp_top_chk
 
   // Table banks
   no_write_to_bound_bank :
-  assert property (table_write |-> !referenced[load_bank])
+  assert property (write_bound == '0)
   else $error("table write into a bank that a syndrome is bound to");
 
   no_load_start_on_bound_bank :
@@ -175,7 +189,7 @@ module cbp_top_chk
   else $error("load started on a bank that a syndrome is bound to");
 
   writes_to_inactive_bank :
-  assert property (table_write |-> load_bank != active_bank)
+  assert property (write_active == '0)
   else $error("table write into the active bank");
 
   no_swap_during_load :

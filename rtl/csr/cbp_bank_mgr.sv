@@ -1,8 +1,10 @@
-// Bank manager: holds the two table banks, each with its own prior, strength and schedule RAMs,
-// and the per-slot valid bits, codes and column maps. The loader writes only into the inactive
-// bank and the decoder reads the bank its syndrome was bound to, so the two never share a RAM.
-// A swap flips the active bank at the edge after the request unless a load is in progress,
-// a load starts in the same cycle, or the inactive bank has no valid slot.
+// Bank manager: holds the two table banks and the per-slot valid bits, codes and column maps.
+// The prior and strength tables are one 1R1W RAM per column bank each, and the schedule one per
+// table bank. The table bank is the top bit of every table address: the loader, outside this
+// unit, writes only into the inactive bank through the write ports, and the decoder reads the
+// bank its syndrome was bound to through the read ports, so a read and a write in the same cycle
+// never meet at one address. A swap flips the active bank at the edge after the request unless
+// a load is in progress, a load starts in the same cycle, or the inactive bank has no valid slot.
 module cbp_bank_mgr
   import cbp_pkg::*;
 #(
@@ -11,24 +13,20 @@ module cbp_bank_mgr
     input logic clk,
     input logic rst_n,
 
-    input  logic              s_cfg_tvalid,
-    output logic              s_cfg_tready,
-    input  logic [AXIS_W-1:0] s_cfg_tdata,
-    input  logic              s_cfg_tlast,
-
+    cbp_load_if.mgr  load,
     cbp_csr_if.mgr   csr,
     cbp_tbl_if.mgr   tbl,
     cbp_prior_if.mgr prior
 );
 
   localparam int unsigned BANKS = 2;
-  localparam int unsigned PRIOR_ADDR_W = 1 + WORD_W;
-  localparam int unsigned STR_ADDR_W = 1 + LEG_W + WORD_W;
-  localparam int unsigned SCHED_ADDR_W = 1 + BEAT_W;
   localparam int unsigned PRIOR_WORD_W = ZMAX * PRIOR_W;
   localparam int unsigned STR_WORD_W = ZMAX * STR_W;
   localparam int unsigned BEAT_BITS = $bits(cbp_beat_t);
   localparam logic [STR_W-1:0] STR_NEUTRAL = 4'd4;
+  // The prior and strength tables go on the register-file macros at every lane count, also
+  // where a reduced build makes them small enough for the RAM wrapper's flops
+  localparam int unsigned TABLE_FLOP_BITS_MAX = 0;
 
   logic active_bank;
   logic hold_off;
@@ -42,56 +40,18 @@ module cbp_bank_mgr
   logic load_slot;
   logic commit;
   logic [3:0] commit_code;
-  cbp_code_t staged_code;
-  cbp_colmap_t staged_colmap;
-  logic prior_we;
-  logic [BANK_W-1:0] prior_col_bank;
-  logic [PRIOR_ADDR_W-1:0] prior_addr;
-  logic [PRIOR_WORD_W-1:0] prior_wdata;
-  logic str_we;
-  logic [BANK_W-1:0] str_col_bank;
-  logic [STR_ADDR_W-1:0] str_addr;
-  logic [STR_WORD_W-1:0] str_wdata;
-  logic sched_we;
-  logic [SCHED_ADDR_W-1:0] sched_addr;
-  cbp_beat_t sched_wdata;
-  logic builder_busy;
 
   assign hold_off = (tbl.ing_ref_valid && tbl.ing_ref_bank != active_bank) ||
       (tbl.ctrl_ref_valid && tbl.ctrl_ref_bank != active_bank);
 
-  cbp_cfg_loader #(
-      .RELAY(RELAY)
-  ) u_cfg_loader (
-      .clk(clk),
-      .rst_n(rst_n),
-      .s_cfg_tvalid(s_cfg_tvalid),
-      .s_cfg_tready(s_cfg_tready),
-      .s_cfg_tdata(s_cfg_tdata),
-      .s_cfg_tlast(s_cfg_tlast),
-      .hold_off(hold_off),
-      .active_bank(active_bank),
-      .first_accept(first_accept),
-      .loading(loading),
-      .load_bank(load_bank),
-      .load_slot(load_slot),
-      .commit(commit),
-      .commit_code(commit_code),
-      .staged_code(staged_code),
-      .staged_colmap(staged_colmap),
-      .prior_we(prior_we),
-      .prior_col_bank(prior_col_bank),
-      .prior_addr(prior_addr),
-      .prior_wdata(prior_wdata),
-      .str_we(str_we),
-      .str_col_bank(str_col_bank),
-      .str_addr(str_addr),
-      .str_wdata(str_wdata),
-      .sched_we(sched_we),
-      .sched_addr(sched_addr),
-      .sched_wdata(sched_wdata),
-      .builder_busy(builder_busy)
-  );
+  assign load.hold_off = hold_off;
+  assign load.active_bank = active_bank;
+  assign first_accept = load.first_accept;
+  assign loading = load.loading;
+  assign load_bank = load.load_bank;
+  assign load_slot = load.load_slot;
+  assign commit = load.commit;
+  assign commit_code = load.commit_code;
 
   // Active bank and swap
   logic swap_allowed;
@@ -130,8 +90,8 @@ module cbp_bank_mgr
     end else begin
       load_done <= commit;
       if (first_accept) begin
-        slot_valid[!active_bank][s_cfg_tdata[16]] <= 1'b0;
-        slot_code[!active_bank][s_cfg_tdata[16]]  <= 4'(TBL_LOADING);
+        slot_valid[!active_bank][load.first_slot] <= 1'b0;
+        slot_code[!active_bank][load.first_slot]  <= 4'(TBL_LOADING);
       end
       if (commit) begin
         slot_valid[load_bank][load_slot] <= commit_code == 4'(TBL_OK);
@@ -149,8 +109,8 @@ module cbp_bank_mgr
       code   <= '0;
       colmap <= '0;
     end else if (commit) begin
-      code[load_bank][load_slot]   <= staged_code;
-      colmap[load_bank][load_slot] <= staged_colmap;
+      code[load_bank][load_slot]   <= load.staged_code;
+      colmap[load_bank][load_slot] <= load.staged_colmap;
     end
   end
 
@@ -162,16 +122,16 @@ module cbp_bank_mgr
 
   for (genvar b = 0; b < BANKS; b++) begin : g_sched
     cbp_ram_1r1w #(
-        .DEPTH(1 << SCHED_ADDR_W),
+        .DEPTH(1 << (TBL_SCHED_ADDR_W - 1)),
         .WIDTH(BEAT_BITS)
     ) u_sched_ram (
         .clk(clk),
         .re(tbl.sched_req && tbl.sched_bank == 1'(b)),
         .raddr({tbl.sched_slot, tbl.sched_beat_idx}),
         .rdata(sched_rdata[b]),
-        .we(sched_we && load_bank == 1'(b)),
-        .waddr(sched_addr),
-        .wdata(sched_wdata)
+        .we(load.sched_we && load.sched_addr[TBL_SCHED_ADDR_W-1] == 1'(b)),
+        .waddr(load.sched_addr[TBL_SCHED_ADDR_W-2:0]),
+        .wdata(load.sched_wdata)
     );
   end
 
@@ -188,7 +148,7 @@ module cbp_bank_mgr
   end
 
   // Context copy next to the prior and strength RAMs
-  // The controller's context flop would otherwise drive the address of all 32 RAMs across two
+  // The controller's context flop would otherwise drive the address of all 16 RAMs across two
   // units. The decode's bank and slot never change in the cycle before a read, so a copy one
   // cycle late addresses the same words.
   logic rd_bank_q;
@@ -204,39 +164,35 @@ module cbp_bank_mgr
     end
   end
 
-  // Prior and strength RAMs, one per table bank and column bank
-  logic [BANKS-1:0][SLOTS-1:0][PRIOR_WORD_W-1:0] prior_rdata;
+  // Prior and strength RAMs, one per column bank, each holding both table banks
+  logic [SLOTS-1:0][PRIOR_WORD_W-1:0] prior_rdata;
   logic [SLOTS-1:0] rd_pending;
   logic [SLOTS-1:0] rd_mapped;
-  logic rd_pending_bank;
   logic [SLOTS-1:0][PRIOR_WORD_W-1:0] prior_out;
 
-  for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    for (genvar k = 0; k < SLOTS; k++) begin : g_col_bank
-      cbp_ram_1r1w #(
-          .DEPTH(1 << PRIOR_ADDR_W),
-          .WIDTH(PRIOR_WORD_W)
-      ) u_prior_ram (
-          .clk(clk),
-          .re(prior.rd_valid[k] && rd_bank_q == 1'(b)),
-          .raddr({rd_slot_q, prior.rd_word[k]}),
-          .rdata(prior_rdata[b][k]),
-          .we(prior_we && load_bank == 1'(b) && prior_col_bank == BANK_W'(k)),
-          .waddr(prior_addr),
-          .wdata(prior_wdata)
-      );
-    end
+  for (genvar k = 0; k < SLOTS; k++) begin : g_col_bank
+    cbp_ram_1r1w #(
+        .DEPTH(1 << TBL_PRIOR_ADDR_W),
+        .WIDTH(PRIOR_WORD_W),
+        .FLOP_BITS_MAX(TABLE_FLOP_BITS_MAX)
+    ) u_prior_ram (
+        .clk(clk),
+        .re(prior.rd_valid[k]),
+        .raddr({rd_bank_q, rd_slot_q, prior.rd_word[k]}),
+        .rdata(prior_rdata[k]),
+        .we(load.prior_we && load.prior_col_bank == BANK_W'(k)),
+        .waddr(load.prior_addr),
+        .wdata(load.prior_wdata)
+    );
   end
 
   // Words without a column read as zero priors and neutral strengths
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rd_pending      <= '0;
-      rd_mapped       <= '0;
-      rd_pending_bank <= 1'b0;
+      rd_pending <= '0;
+      rd_mapped  <= '0;
     end else begin
       rd_pending <= prior.rd_valid;
-      if (|prior.rd_valid) rd_pending_bank <= rd_bank_q;
       for (int k = 0; k < SLOTS; k++) begin
         rd_mapped[k] <= prior.rd_word[k] < WORD_W'(BANK_WORDS) &&
             colmap[rd_bank_q][rd_slot_q].col_of[k][prior.rd_word[k]].valid;
@@ -250,7 +206,7 @@ module cbp_bank_mgr
     end else begin
       for (int k = 0; k < SLOTS; k++) begin
         if (rd_pending[k]) begin
-          prior_out[k] <= rd_mapped[k] ? prior_rdata[rd_pending_bank][k] : '0;
+          prior_out[k] <= rd_mapped[k] ? prior_rdata[k] : '0;
         end
       end
     end
@@ -259,24 +215,23 @@ module cbp_bank_mgr
   assign prior.prior = prior_out;
 
   if (RELAY) begin : g_strength
-    logic [BANKS-1:0][SLOTS-1:0][STR_WORD_W-1:0] str_rdata;
+    logic [SLOTS-1:0][STR_WORD_W-1:0] str_rdata;
     logic [SLOTS-1:0][STR_WORD_W-1:0] str_out;
 
-    for (genvar b = 0; b < BANKS; b++) begin : g_bank
-      for (genvar k = 0; k < SLOTS; k++) begin : g_col_bank
-        cbp_ram_1r1w #(
-            .DEPTH(1 << STR_ADDR_W),
-            .WIDTH(STR_WORD_W)
-        ) u_str_ram (
-            .clk(clk),
-            .re(prior.rd_valid[k] && rd_bank_q == 1'(b)),
-            .raddr({rd_slot_q, prior.rd_leg[k], prior.rd_word[k]}),
-            .rdata(str_rdata[b][k]),
-            .we(str_we && load_bank == 1'(b) && str_col_bank == BANK_W'(k)),
-            .waddr(str_addr),
-            .wdata(str_wdata)
-        );
-      end
+    for (genvar k = 0; k < SLOTS; k++) begin : g_col_bank
+      cbp_ram_1r1w #(
+          .DEPTH(1 << TBL_STR_ADDR_W),
+          .WIDTH(STR_WORD_W),
+          .FLOP_BITS_MAX(TABLE_FLOP_BITS_MAX)
+      ) u_str_ram (
+          .clk(clk),
+          .re(prior.rd_valid[k]),
+          .raddr({rd_bank_q, rd_slot_q, prior.rd_leg[k], prior.rd_word[k]}),
+          .rdata(str_rdata[k]),
+          .we(load.str_we && load.str_col_bank == BANK_W'(k)),
+          .waddr(load.str_addr),
+          .wdata(load.str_wdata)
+      );
     end
 
     always_ff @(posedge clk) begin
@@ -285,7 +240,7 @@ module cbp_bank_mgr
       end else begin
         for (int k = 0; k < SLOTS; k++) begin
           if (rd_pending[k]) begin
-            str_out[k] <= rd_mapped[k] ? str_rdata[rd_pending_bank][k] : {ZMAX{STR_NEUTRAL}};
+            str_out[k] <= rd_mapped[k] ? str_rdata[k] : {ZMAX{STR_NEUTRAL}};
           end
         end
       end
@@ -297,7 +252,7 @@ module cbp_bank_mgr
 
     // Strength beats are covered by the CRC and dropped in this build
     logic unused_str;
-    assign unused_str = ^{str_we, str_col_bank, str_addr, str_wdata, prior.rd_leg};
+    assign unused_str = ^{load.str_we, load.str_col_bank, load.str_addr, load.str_wdata, prior.rd_leg};
   end
 
   // Outputs
@@ -317,8 +272,5 @@ module cbp_bank_mgr
   assign csr.load_code = load_code;
   assign csr.load_slot = load_done_slot;
   assign csr.load_bank = load_done_bank;
-
-  logic unused_busy;
-  assign unused_busy = builder_busy;
 
 endmodule

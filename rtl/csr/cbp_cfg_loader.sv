@@ -6,10 +6,7 @@
 module cbp_cfg_loader
   import cbp_pkg::*;
 #(
-    parameter bit RELAY = 1'b1,
-    localparam int unsigned PRIOR_ADDR_W = 1 + WORD_W,
-    localparam int unsigned STR_ADDR_W = 1 + LEG_W + WORD_W,
-    localparam int unsigned SCHED_ADDR_W = 1 + BEAT_W
+    parameter bit RELAY = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,33 +16,39 @@ module cbp_cfg_loader
     input  logic [AXIS_W-1:0] s_cfg_tdata,
     input  logic              s_cfg_tlast,
 
-    input logic hold_off,
-    input logic active_bank,
-
-    // Load progress
-    output logic first_accept,
-    output logic loading,
-    output logic load_bank,
-    output logic load_slot,
-    output logic commit,
-    output logic [3:0] commit_code,
-    output cbp_code_t staged_code,
-    output cbp_colmap_t staged_colmap,
-
-    // Table writes into load_bank
-    output logic                         prior_we,
-    output logic      [      BANK_W-1:0] prior_col_bank,
-    output logic      [PRIOR_ADDR_W-1:0] prior_addr,
-    output logic      [ZMAX*PRIOR_W-1:0] prior_wdata,
-    output logic                         str_we,
-    output logic      [      BANK_W-1:0] str_col_bank,
-    output logic      [  STR_ADDR_W-1:0] str_addr,
-    output logic      [  ZMAX*STR_W-1:0] str_wdata,
-    output logic                         sched_we,
-    output logic      [SCHED_ADDR_W-1:0] sched_addr,
-    output cbp_beat_t                    sched_wdata,
-    output logic                         builder_busy
+    // Load progress and table writes to the bank manager
+    cbp_load_if.ldr load
 );
+
+  logic hold_off;
+  logic active_bank;
+
+  // Load progress
+  logic first_accept;
+  logic loading;
+  logic load_bank;
+  logic load_slot;
+  logic commit;
+  logic [3:0] commit_code;
+  cbp_code_t staged_code;
+  cbp_colmap_t staged_colmap;
+
+  // Table writes into load_bank, whose bit heads every write address
+  logic prior_we;
+  logic [BANK_W-1:0] prior_col_bank;
+  logic [TBL_PRIOR_ADDR_W-1:0] prior_addr;
+  logic [ZMAX*PRIOR_W-1:0] prior_wdata;
+  logic str_we;
+  logic [BANK_W-1:0] str_col_bank;
+  logic [TBL_STR_ADDR_W-1:0] str_addr;
+  logic [ZMAX*STR_W-1:0] str_wdata;
+  logic sched_we;
+  logic [TBL_SCHED_ADDR_W-1:0] sched_addr;
+  cbp_beat_t sched_wdata;
+  // Read by the bound checker only
+  // verilator lint_off UNUSEDSIGNAL
+  logic builder_busy;
+  // verilator lint_on UNUSEDSIGNAL
 
   localparam int unsigned IDX_W = 10;
   localparam int unsigned WEIGHT_BITS = 3;
@@ -436,7 +439,7 @@ module cbp_cfg_loader
   always_comb begin
     prior_we = prior_ready && prior_ready_col < hdr_nb;
     prior_col_bank = place[prior_ready_col].bank;
-    prior_addr = {load_slot, place[prior_ready_col].word};
+    prior_addr = {load_bank, load_slot, place[prior_ready_col].word};
     prior_wdata = (ZMAX * PRIOR_W)'(prior_buf);
     for (int j = 0; j < ZMAX; j++) begin
       if (!lane_used[j]) prior_wdata[PRIOR_W*j+:PRIOR_W] = '0;
@@ -486,7 +489,7 @@ module cbp_cfg_loader
   always_comb begin
     str_we = RELAY && str_ready && str_ready_col < hdr_nb;
     str_col_bank = place[str_ready_col].bank;
-    str_addr = {load_slot, str_ready_leg, place[str_ready_col].word};
+    str_addr = {load_bank, load_slot, str_ready_leg, place[str_ready_col].word};
     str_wdata = (ZMAX * STR_W)'(str_buf);
     for (int j = 0; j < ZMAX; j++) begin
       if (!lane_used[j]) str_wdata[STR_W*j+:STR_W] = STR_NEUTRAL;
@@ -594,6 +597,30 @@ module cbp_cfg_loader
       .wr_data(sched_wdata)
   );
 
-  assign sched_addr = {load_slot, sched_beat};
+  assign sched_addr = {load_bank, load_slot, sched_beat};
+
+  // Bank manager side
+  assign hold_off = load.hold_off;
+  assign active_bank = load.active_bank;
+  assign load.first_accept = first_accept;
+  assign load.first_slot = first_header.slot;
+  assign load.loading = loading;
+  assign load.load_bank = load_bank;
+  assign load.load_slot = load_slot;
+  assign load.commit = commit;
+  assign load.commit_code = commit_code;
+  assign load.staged_code = staged_code;
+  assign load.staged_colmap = staged_colmap;
+  assign load.prior_we = prior_we;
+  assign load.prior_col_bank = prior_col_bank;
+  assign load.prior_addr = prior_addr;
+  assign load.prior_wdata = prior_wdata;
+  assign load.str_we = str_we;
+  assign load.str_col_bank = str_col_bank;
+  assign load.str_addr = str_addr;
+  assign load.str_wdata = str_wdata;
+  assign load.sched_we = sched_we;
+  assign load.sched_addr = sched_addr;
+  assign load.sched_wdata = sched_wdata;
 
 endmodule

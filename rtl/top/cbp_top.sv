@@ -59,6 +59,7 @@ module cbp_top
 );
 
   cbp_csr_if csr_bus ();
+  cbp_load_if load_bus ();
   cbp_tbl_if tbl_bus ();
   cbp_prior_if prior_bus ();
   cbp_syn_if syn_bus ();
@@ -104,17 +105,26 @@ module cbp_top
       .csr(csr_bus.csr)
   );
 
-  cbp_bank_mgr #(
+  cbp_cfg_loader #(
       .RELAY(RELAY)
-  ) u_bank_mgr (
+  ) u_cfg_loader (
       .clk(clk),
       .rst_n(rst_n),
       .s_cfg_tvalid(s_cfg_tvalid),
       .s_cfg_tready(s_cfg_tready),
       .s_cfg_tdata(s_cfg_tdata),
       .s_cfg_tlast(s_cfg_tlast),
-      .csr(csr_bus.mgr),
-      .tbl(tbl_bus.mgr),
+      .load(load_bus.ldr)
+  );
+
+  cbp_bank_mgr #(
+      .RELAY(RELAY)
+  ) u_bank_mgr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .load (load_bus.mgr),
+      .csr  (csr_bus.mgr),
+      .tbl  (tbl_bus.mgr),
       .prior(prior_bus.mgr)
   );
 
