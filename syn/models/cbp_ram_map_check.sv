@@ -4,6 +4,7 @@ module cbp_ram_map_check #(
     parameter int unsigned DEPTH = 32,
     parameter int unsigned WIDTH = 64,
     parameter int unsigned OPERATIONS = 4000,
+    parameter int unsigned FLOP_BITS_MAX = 4096,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic clk,
@@ -31,7 +32,8 @@ module cbp_ram_map_check #(
   if (DUAL) begin : g_dual
     cbp_ram_1r1w #(
         .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
+        .WIDTH(WIDTH),
+        .FLOP_BITS_MAX(FLOP_BITS_MAX)
     ) u_ram (
         .clk(clk),
         .re(en),

@@ -1,7 +1,7 @@
 // Mapped RAM wrappers against plain arrays, one instance per geometry used in the design
 module cbp_ram_map_tb;
 
-  localparam int unsigned CHECKS = 6;
+  localparam int unsigned CHECKS = 9;
 
   logic clk;
   logic rst_n = 1'b0;
@@ -12,7 +12,7 @@ module cbp_ram_map_tb;
   initial clk = 1'b0;
   always #5 clk = !clk;
 
-  // Message banks, schedule, strengths, priors and two small cases
+  // Message banks, 18 x 384 on 32x46 macros
   cbp_ram_map_check #(
       .DUAL (1'b0),
       .DEPTH(18),
@@ -25,6 +25,7 @@ module cbp_ram_map_tb;
       .reads(reads[0])
   );
 
+  // Schedule, 32 x 355 on 32x46 macros
   cbp_ram_map_check #(
       .DUAL (1'b1),
       .DEPTH(32),
@@ -37,10 +38,12 @@ module cbp_ram_map_tb;
       .reads(reads[1])
   );
 
+  // Strengths with both table banks, 128 x 256 on two rows of 64x64 macros
   cbp_ram_map_check #(
-      .DUAL (1'b1),
-      .DEPTH(64),
-      .WIDTH(256)
+      .DUAL(1'b1),
+      .DEPTH(128),
+      .WIDTH(256),
+      .FLOP_BITS_MAX(0)
   ) u_strength (
       .clk(clk),
       .rst_n(rst_n),
@@ -49,10 +52,12 @@ module cbp_ram_map_tb;
       .reads(reads[2])
   );
 
+  // Priors with both table banks, 16 x 512 on 32x46 macros
   cbp_ram_map_check #(
-      .DUAL (1'b1),
-      .DEPTH(8),
-      .WIDTH(512)
+      .DUAL(1'b1),
+      .DEPTH(16),
+      .WIDTH(512),
+      .FLOP_BITS_MAX(0)
   ) u_prior (
       .clk(clk),
       .rst_n(rst_n),
@@ -61,6 +66,34 @@ module cbp_ram_map_tb;
       .reads(reads[3])
   );
 
+  // The same at 2 lanes (bank_mgr layout run), kept on macros by the flop limit
+  cbp_ram_map_check #(
+      .DUAL(1'b1),
+      .DEPTH(128),
+      .WIDTH(8),
+      .FLOP_BITS_MAX(0)
+  ) u_strength_2 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .done(done[4]),
+      .errors(errors[4]),
+      .reads(reads[4])
+  );
+
+  cbp_ram_map_check #(
+      .DUAL(1'b1),
+      .DEPTH(16),
+      .WIDTH(16),
+      .FLOP_BITS_MAX(0)
+  ) u_prior_2 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .done(done[5]),
+      .errors(errors[5]),
+      .reads(reads[5])
+  );
+
+  // Small cases: a single-port 64x64 mapping, flops of both wrappers
   cbp_ram_map_check #(
       .DUAL (1'b0),
       .DEPTH(48),
@@ -68,9 +101,9 @@ module cbp_ram_map_tb;
   ) u_single_64 (
       .clk(clk),
       .rst_n(rst_n),
-      .done(done[4]),
-      .errors(errors[4]),
-      .reads(reads[4])
+      .done(done[6]),
+      .errors(errors[6]),
+      .reads(reads[6])
   );
 
   cbp_ram_map_check #(
@@ -80,10 +113,34 @@ module cbp_ram_map_tb;
   ) u_single_flops (
       .clk(clk),
       .rst_n(rst_n),
-      .done(done[5]),
-      .errors(errors[5]),
-      .reads(reads[5])
+      .done(done[7]),
+      .errors(errors[7]),
+      .reads(reads[7])
   );
+
+  cbp_ram_map_check #(
+      .DUAL (1'b1),
+      .DEPTH(64),
+      .WIDTH(32)
+  ) u_dual_flops (
+      .clk(clk),
+      .rst_n(rst_n),
+      .done(done[8]),
+      .errors(errors[8]),
+      .reads(reads[8])
+  );
+
+  // The table geometries must sit on macros, also where they are small: these names exist only
+  // in the wrapper's macro branch, so the build fails when a table falls back to flops
+  // verilator lint_off UNUSEDSIGNAL
+  logic on_macros;
+  // verilator lint_on UNUSEDSIGNAL
+  assign on_macros = ^{
+    u_strength.g_dual.u_ram.g_macro.g_rows.read_row_q,
+    u_prior.g_dual.u_ram.g_macro.row_re,
+    u_strength_2.g_dual.u_ram.g_macro.g_rows.read_row_q,
+    u_prior_2.g_dual.u_ram.g_macro.row_re
+  };
 
   initial begin
     int total_errors;
