@@ -16,7 +16,7 @@ Units
 
    s_axil ──► cbp_csr ◄──────────────── event pulses from every unit
                  │ settings, swap
-   s_cfg ───► cbp_bank_mgr ── tables (2 banks x 2 slots) ──┐
+   s_cfg ───► cbp_cfg_loader ─► cbp_bank_mgr ── tables ────┐
                                                             │ schedule, priors, strengths
    s_syn ───► cbp_ingress ──► cbp_iter_ctrl ── slot commands ─┬──────────────┬────────────┐
                  (queue)         │                         ▼              ▼            ▼
@@ -40,9 +40,14 @@ Units
      - ``cbp_csr``
      - AXI4-Lite slave, settings, counters, error flags, interrupt
      - registers and counters
+   * - configuration loader
+     - ``cbp_cfg_loader``
+     - configuration stream, table checks, CRC, schedule precompute, table writes into the
+       inactive bank
+     - staged image state, check flags
    * - bank manager
      - ``cbp_bank_mgr``
-     - configuration loader, table checks, CRC, schedule precompute, bank swap and hold-off
+     - table RAMs, slot state, bank swap and hold-off, table reads for the decode
      - code tables of both banks
    * - ingress
      - ``cbp_ingress``
@@ -130,7 +135,8 @@ Storage
 
 Every array above 4,096 bits sits behind ``cbp_ram_1p`` or ``cbp_ram_1r1w``. For synthesis the
 wrappers map such arrays onto the platform's register-file macros, and smaller ones stay in
-flops (``syn/README.rst`` has the mapping).
+flops, except the prior and strength tables, which the bank manager keeps on macros at every
+lane count (``syn/README.rst`` has the mapping).
 
 .. list-table::
    :header-rows: 1
@@ -141,13 +147,13 @@ flops (``syn/README.rst`` has the mapping).
      - implementation
    * - priors
      - bank manager
-     - per table bank and column bank: 8 words of 512 bits (two slots of three columns)
-     - 1R1W wrapper, kept in flops
+     - per column bank: 16 words of 512 bits (two table banks, two slots, three columns)
+     - 1R1W wrapper, register-file macros
    * - memory strengths
      - bank manager
-     - per table bank and column bank: 64 words of 256 bits (two slots, eight legs, three
+     - per column bank: 128 words of 256 bits (two table banks, two slots, eight legs, three
        columns)
-     - 1R1W wrapper, register-file macros
+     - 1R1W wrapper, register-file macros in two rows
    * - schedule
      - bank manager
      - per table bank: 32 words of one precomputed beat (355 bits)
@@ -176,6 +182,26 @@ flops (``syn/README.rst`` has the mapping).
      - egress
      - 8 banks x 3 words x 576 bits
      - flops
+
+Table banks
+-----------
+
+The tables exist twice, as two table banks of two slots each. The decode reads the active bank
+(the bank bound to its syndrome), and the loader writes an image into the inactive one, which
+a swap then makes active. The configuration loader ``cbp_cfg_loader`` takes the stream, checks
+the image, folds it into the CRC and precomputes the schedule. It sits next to the bank manager
+in ``cbp_top`` and reaches it through ``cbp_load_if``: the bank manager hands it the active bank
+and the hold-off, and it hands back its progress, the staged code and column map, and the table
+writes.
+
+In the bank manager the prior and strength tables are one 1R1W RAM per column bank each, and
+both table banks share it, with the table bank as the top address bit. The loader drives the
+write ports, with the bank it loads at the top of every write address, and the decode drives
+the read ports, with the bank of its own context. A load during a decode therefore reads and
+writes one RAM in the same cycle, but always at addresses of different banks, because the
+loader only ever writes a bank that no queued or decoding syndrome is bound to (the ``bank``
+proof of ``formal.rst``). Exclusive ownership of a bank holds by address. The schedule keeps one
+RAM per table bank, and the column maps and codes of the four slots are registers.
 
 Build options
 -------------

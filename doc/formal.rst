@@ -41,12 +41,15 @@ Proofs
        step is issued within its worst case from that decision (24 cycles for an opening pass,
        56 for an iteration or a restart)
    * - ``bank``
-     - ``cbp_bank_mgr`` with ``cbp_cfg_loader`` and ``cbp_sched_builder``, and the units of
-       ``order``
+     - ``cbp_cfg_loader`` with ``cbp_sched_builder``, ``cbp_bank_mgr`` joined to it by
+       ``cbp_load_if``, and the units of ``order``
      - k-induction, depth 8 (smtbmc, yices), unbounded
      - no table write, slot commit or load start touches a bank that a queued or decoding
        syndrome is bound to, every write goes to the inactive bank, and the active bank never
-       changes from the first beat of a load until its code is final
+       changes from the first beat of a load until its code is final. A write to the prior,
+       strength or schedule RAMs is placed by the bank bit of its write address, which for
+       the prior and strength RAMs is the top bit of the RAM that holds both table banks, and a
+       commit by the load bank; every write address carries the load bank
 
 The ``steps`` proof is bounded because the step length is a timing argument over up to 56
 cycles, which neither pdr nor k-induction closed within the time ``make formal`` may take. A
@@ -171,4 +174,5 @@ Simulation assertions
    * - ``bank``
      - ``cbp_top_chk``
      - ``no_write_to_bound_bank``, ``no_load_start_on_bound_bank``,
-       ``writes_to_inactive_bank``, ``no_swap_during_load``
+       ``writes_to_inactive_bank``, ``no_swap_during_load``, each write judged by the bank bit
+       of its address as in the proof

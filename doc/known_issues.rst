@@ -24,10 +24,12 @@ Checks not complete
        both clean at both corners. ``iter_ctrl`` and ``stream`` were in detailed routing when
        work stopped, ``msg_store`` was stopped twice in detailed routing by the machine running
        out of memory, and ``vn_array`` and ``cfg_loader`` were synthesized only. None of them had
-       failed a check. The bank manager cannot be laid out at a reduced lane count: at 2 lanes it
-       is 101,615 cells, because its strength tables fall under the RAM wrapper's 4,096-bit
-       flop limit and are built from flops. Laying it out needs a way to keep reduced tables on
-       the macros and the loader laid out as a block of its own.
+       failed a check. The bank manager has not been laid out. Its run was 101,615 cells at 2
+       lanes, because its tables fell under the RAM wrapper's 4,096-bit flop limit and were
+       built from flops, and it held the loader. The tables now sit on macros at every lane
+       count and the loader has moved to ``cbp_top``, so the ``bank_mgr`` run synthesizes to
+       9,756 cells with 40 macros at 2 lanes (``make pnr-synth-bank_mgr``), but it has not been
+       through placement and routing yet.
    * - gate-level check at full size
      - ``make gate`` passes on the synthesized top level at 2 lanes. The full-size netlist
        (about 2 million cells) and the 8-lane one were never simulated in Icarus, because a
