@@ -15,7 +15,6 @@ PNR_UNITS_vn_array := cbp_vn_array
 PNR_UNITS_stream := cbp_ingress cbp_relay_sel cbp_egress
 
 # Lanes of each run, passed as CBP_LANES. Runs without lane-parallel logic keep the full 64.
-# bank_mgr synthesizes to 9,756 cells with 40 macros at 2 lanes and to 34,149 with 176 at 64.
 PNR_LANES_csr := 64
 PNR_LANES_iter_ctrl := 64
 PNR_LANES_cn_array := 2

@@ -1,6 +1,4 @@
-// Exclusive ownership of a table bank between the loader and the syndromes bound to it. The
-// prior and strength RAMs hold both table banks, so a write is placed by the bank bit of its
-// address.
+// Exclusive ownership of a table bank between the loader and the syndromes bound to it
 module cbp_formal_bank
   import cbp_pkg::*;
   import cbp_formal_pkg::*;
@@ -93,11 +91,11 @@ module cbp_formal_bank
   cbp_bank_mgr #(
       .RELAY(1'b1)
   ) u_bank_mgr (
-      .clk(clk),
+      .clk  (clk),
       .rst_n(rst_n),
-      .load(load_bus.mgr),
-      .csr(csr_bus.mgr),
-      .tbl(tbl_bus.mgr),
+      .load (load_bus.mgr),
+      .csr  (csr_bus.mgr),
+      .tbl  (tbl_bus.mgr),
       .prior(prior_bus.mgr)
   );
 
@@ -181,8 +179,9 @@ module cbp_formal_bank
   logic load_first;
   logic active_prev_q;
   logic load_prev_q;
-  // Table writes: prior, strength and schedule RAMs by the bank bit of the write address, and
-  // the slot commit by the load bank
+  // Table writes and their banks
+  // A RAM write belongs to the bank in the top bit of its address, because the prior and
+  // strength RAMs hold both banks. A slot commit belongs to the load bank.
   logic [3:0] write_en;
   logic [3:0] write_bank;
   logic write_any;

@@ -1,5 +1,4 @@
-// Binds the bank manager checker into cbp_top, where it sees the configuration stream of the
-// loader and the bank state of the manager
+// Binds the bank manager checker into cbp_top, which holds both the loader and the manager
 bind cbp_top cbp_bank_mgr_chk u_bank_mgr_chk (
     .clk(clk),
     .rst_n(rst_n),

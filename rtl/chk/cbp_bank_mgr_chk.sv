@@ -22,7 +22,7 @@ module cbp_bank_mgr_chk
     input logic ctrl_ref_valid,
     input logic ctrl_ref_bank,
 
-    // Table writes, each with the table bank bit of its write address
+    // Table writes and their banks
     input logic       load_bank,
     input logic       prior_we,
     input logic       prior_bank,
@@ -171,7 +171,7 @@ module cbp_bank_mgr_chk
   a_swap_answered :
   assert property (disable iff (!rst_n) swap_refused == (swap_req && !swap_expected));
 
-  // A referenced bank is never written, by the bank bit of each write address
+  // A referenced bank is never written
   a_bank0_protected :
   assert property (disable iff (!rst_n) bank0_write |-> !bank0_referenced);
   a_bank1_protected :

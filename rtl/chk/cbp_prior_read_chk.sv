@@ -1,5 +1,4 @@
-// Assertions on the prior and strength reads: the decode context is stable before every read,
-// and no table RAM is written in the table bank that is being read
+// Assertions on the prior and strength table reads
 module cbp_prior_read_chk
   import cbp_pkg::*;
 (
@@ -9,7 +8,7 @@ module cbp_prior_read_chk
     input logic             rd_bank,
     input logic             rd_slot,
 
-    // Table bank bit of the read address (the context copy) and of the write addresses
+    // Table banks read and written
     input logic read_bank,
     input logic prior_we,
     input logic prior_bank,
@@ -35,8 +34,8 @@ module cbp_prior_read_chk
   assert property (disable iff (!rst_n)
       (|rd_valid) |-> context_seen && rd_bank == rd_bank_q && rd_slot == rd_slot_q);
 
-  // A combined RAM may be read and written in one cycle, but never in the same table bank, so
-  // a read never meets the address being written
+  // A load during a decode reads and writes one RAM in the same cycle. The two must fall in
+  // different table banks because the macros do not define a read of the word being written.
   read_write_banks_differ :
   assert property (disable iff (!rst_n)
       (|rd_valid) |-> !(prior_we && prior_bank == read_bank) && !(str_we && str_bank == read_bank));

@@ -28,8 +28,7 @@ module cbp_top_chk
     input logic        handoff,
     input logic        load_commit,
 
-    // Table writes (prior, strength and schedule RAMs, slot commit) and the table bank of each,
-    // which for a RAM write is the top bit of its address
+    // Prior, strength and schedule writes and slot commit, with their table banks
     input logic [TABLE_WRITES-1:0] table_write,
     input logic [TABLE_WRITES-1:0] table_write_bank
 );

@@ -54,8 +54,7 @@ package cbp_pkg;
   localparam int unsigned UNSAT_W = 10;
   localparam int unsigned CYCLES_W = 11;
   localparam int unsigned STATUS_WEIGHT_W = 17;
-  // Write addresses of the table RAMs, table bank on top: {bank, slot, word},
-  // {bank, slot, leg, word} and {bank, slot, beat}
+  // Table RAM write addresses, table bank in the top bit
   localparam int unsigned TBL_PRIOR_ADDR_W = 2 + WORD_W;
   localparam int unsigned TBL_STR_ADDR_W = 2 + LEG_W + WORD_W;
   localparam int unsigned TBL_SCHED_ADDR_W = 2 + BEAT_W;

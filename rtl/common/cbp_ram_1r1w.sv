@@ -3,8 +3,9 @@
 module cbp_ram_1r1w #(
     parameter  int unsigned DEPTH         = 32,
     parameter  int unsigned WIDTH         = 64,
-    // Under SYNTHESIS, arrays of up to this many bits stay in flops and larger ones go to the
-    // ASAP7 register-file macros. 0 puts every array on the macros.
+    // Arrays of up to this many bits stay in flops under SYNTHESIS, larger ones go to the
+    // register-file macros. A value of 0 puts every array on the macros.
+    // Read only in the synthesis branch, so simulation leaves it unused
     // verilator lint_off UNUSEDPARAM
     parameter  int unsigned FLOP_BITS_MAX = 4096,
     // verilator lint_on UNUSEDPARAM
@@ -21,8 +22,9 @@ module cbp_ram_1r1w #(
 
 `ifdef SYNTHESIS
 
-  // Macro geometry by depth. Arrays deeper than 64 words stack 64-word macros, one row of
-  // macros per 64 words, selected by the address bits above the macro address.
+  // Macro geometry by depth
+  // Arrays deeper than 64 words stack rows of 64-word macros. The address bits above the macro
+  // address pick the row.
   localparam int unsigned MACRO_DEPTH = (DEPTH <= 32) ? 32 : 64;
   localparam int unsigned MACRO_WIDTH = (DEPTH <= 32) ? 46 : 64;
   localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_DEPTH);
@@ -64,7 +66,8 @@ module cbp_ram_1r1w #(
     end else begin : g_rows
       logic [ROW_W-1:0] read_row;
       logic [ROW_W-1:0] write_row;
-      // Row of the last read, which selects the read data while the macros hold it
+      // Keep the row of the last read so that the read data holds while re is low, as the
+      // macros do
       logic [ROW_W-1:0] read_row_q;
 
       assign read_row  = ROW_W'(raddr >> MACRO_ADDR_W);

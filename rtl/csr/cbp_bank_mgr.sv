@@ -1,10 +1,9 @@
-// Bank manager: holds the two table banks and the per-slot valid bits, codes and column maps.
-// The prior and strength tables are one 1R1W RAM per column bank each, and the schedule one per
-// table bank. The table bank is the top bit of every table address: the loader, outside this
-// unit, writes only into the inactive bank through the write ports, and the decoder reads the
-// bank its syndrome was bound to through the read ports, so a read and a write in the same cycle
-// never meet at one address. A swap flips the active bank at the edge after the request unless
-// a load is in progress, a load starts in the same cycle, or the inactive bank has no valid slot.
+// The bank manager holds both table banks with their slot valid bits, codes and column maps.
+// Each column bank has one prior RAM and one strength RAM for both table banks, with the table
+// bank in the top address bit. The loader writes only the inactive bank and the decode reads
+// the bank its syndrome is bound to, so a read and a write in one cycle never share an address.
+// A swap flips the active bank at the edge after the request unless a load is in progress, a
+// load starts in the same cycle, or the inactive bank has no valid slot.
 module cbp_bank_mgr
   import cbp_pkg::*;
 #(
@@ -24,8 +23,8 @@ module cbp_bank_mgr
   localparam int unsigned STR_WORD_W = ZMAX * STR_W;
   localparam int unsigned BEAT_BITS = $bits(cbp_beat_t);
   localparam logic [STR_W-1:0] STR_NEUTRAL = 4'd4;
-  // The prior and strength tables go on the register-file macros at every lane count, also
-  // where a reduced build makes them small enough for the RAM wrapper's flops
+  // Keep the prior and strength tables on macros even where a reduced build makes them small.
+  // In flops they cost a read multiplexer per bit that dwarfs the rest of the unit.
   localparam int unsigned TABLE_FLOP_BITS_MAX = 0;
 
   logic active_bank;
@@ -164,7 +163,7 @@ module cbp_bank_mgr
     end
   end
 
-  // Prior and strength RAMs, one per column bank, each holding both table banks
+  // Prior and strength RAMs
   logic [SLOTS-1:0][PRIOR_WORD_W-1:0] prior_rdata;
   logic [SLOTS-1:0] rd_pending;
   logic [SLOTS-1:0] rd_mapped;

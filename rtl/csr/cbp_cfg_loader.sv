@@ -16,7 +16,7 @@ module cbp_cfg_loader
     input  logic [AXIS_W-1:0] s_cfg_tdata,
     input  logic              s_cfg_tlast,
 
-    // Load progress and table writes to the bank manager
+    // Bank manager
     cbp_load_if.ldr load
 );
 
@@ -33,7 +33,7 @@ module cbp_cfg_loader
   cbp_code_t staged_code;
   cbp_colmap_t staged_colmap;
 
-  // Table writes into load_bank, whose bit heads every write address
+  // Table writes
   logic prior_we;
   logic [BANK_W-1:0] prior_col_bank;
   logic [TBL_PRIOR_ADDR_W-1:0] prior_addr;

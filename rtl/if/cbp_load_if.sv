@@ -1,5 +1,4 @@
-// Configuration loader to bank manager: load progress, the staged code and the table writes.
-// Every write address carries the table bank as its top bit.
+// Load progress, staged code and table writes from the loader to the bank manager
 interface cbp_load_if;
   import cbp_pkg::*;
 

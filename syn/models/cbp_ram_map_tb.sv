@@ -66,7 +66,7 @@ module cbp_ram_map_tb;
       .reads(reads[3])
   );
 
-  // The same at 2 lanes (bank_mgr layout run), kept on macros by the flop limit
+  // The same at 2 lanes, as in the bank_mgr layout run
   cbp_ram_map_check #(
       .DUAL(1'b1),
       .DEPTH(128),
@@ -130,8 +130,9 @@ module cbp_ram_map_tb;
       .reads(reads[8])
   );
 
-  // The table geometries must sit on macros, also where they are small: these names exist only
-  // in the wrapper's macro branch, so the build fails when a table falls back to flops
+  // Name signals of the wrapper's macro branch for the table geometries. The build then fails
+  // if a table falls back to flops.
+  // Never read, it exists only to make these references
   // verilator lint_off UNUSEDSIGNAL
   logic on_macros;
   // verilator lint_on UNUSEDSIGNAL
