@@ -186,22 +186,42 @@ lane count (``syn/README.rst`` has the mapping).
 Table banks
 -----------
 
-The tables exist twice, as two table banks of two slots each. The decode reads the active bank
-(the bank bound to its syndrome), and the loader writes an image into the inactive one, which
-a swap then makes active. The configuration loader ``cbp_cfg_loader`` takes the stream, checks
-the image, folds it into the CRC and precomputes the schedule. It sits next to the bank manager
-in ``cbp_top`` and reaches it through ``cbp_load_if``: the bank manager hands it the active bank
-and the hold-off, and it hands back its progress, the staged code and column map, and the table
-writes.
+The code tables exist twice, as two table banks of two slots each. A decode reads the bank its
+syndrome is bound to, and the loader writes a new image into the inactive bank, which a swap
+then makes active. The configuration loader (``cbp_cfg_loader``) takes the configuration
+stream, checks the image, folds it into the CRC and precomputes the schedule. It is placed next
+to the bank manager in ``cbp_top`` and talks to it through ``cbp_load_if``.
 
-In the bank manager the prior and strength tables are one 1R1W RAM per column bank each, and
-both table banks share it, with the table bank as the top address bit. The loader drives the
-write ports, with the bank it loads at the top of every write address, and the decode drives
-the read ports, with the bank of its own context. A load during a decode therefore reads and
-writes one RAM in the same cycle, but always at addresses of different banks, because the
-loader only ever writes a bank that no queued or decoding syndrome is bound to (the ``bank``
-proof of ``formal.rst``). Exclusive ownership of a bank holds by address. The schedule keeps one
-RAM per table bank, and the column maps and codes of the four slots are registers.
+.. list-table::
+   :header-rows: 1
+
+   * - signals
+     - driven by
+     - meaning
+   * - ``active_bank``, ``hold_off``
+     - bank manager
+     - the active bank, and whether a queued or decoding syndrome is bound to the other one
+   * - ``first_accept``, ``first_slot``
+     - loader
+     - first beat of an image and the slot it names
+   * - ``loading``, ``load_bank``, ``load_slot``
+     - loader
+     - an image is in progress, and the bank and slot it goes to
+   * - ``commit``, ``commit_code``, ``staged_code``, ``staged_colmap``
+     - loader
+     - end of an image, with its check result, code and column map
+   * - ``prior_*``, ``str_*``, ``sched_*``
+     - loader
+     - table writes: enable, column bank (priors and strengths), address and data
+
+Every column bank has one prior RAM and one strength RAM in the bank manager, and each holds
+both table banks with the table bank in the top address bit. The loader drives the write ports
+with its load bank on top of every write address, and the decode drives the read ports with the
+bank of its own context. A load during a decode can therefore read and write one RAM in the
+same cycle. The two addresses always lie in different table banks, because the loader only
+writes a bank that no queued or decoding syndrome is bound to (the ``bank`` proof in
+``formal.rst``). The schedule keeps one RAM per table bank, and the codes and column maps of the
+four slots are registers.
 
 Build options
 -------------

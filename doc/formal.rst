@@ -46,10 +46,9 @@ Proofs
      - k-induction, depth 8 (smtbmc, yices), unbounded
      - no table write, slot commit or load start touches a bank that a queued or decoding
        syndrome is bound to, every write goes to the inactive bank, and the active bank never
-       changes from the first beat of a load until its code is final. A write to the prior,
-       strength or schedule RAMs is placed by the bank bit of its write address, which for
-       the prior and strength RAMs is the top bit of the RAM that holds both table banks, and a
-       commit by the load bank; every write address carries the load bank
+       changes from the first beat of a load until its code is final. A RAM write counts
+       against the bank in the top bit of its address and a slot commit against the load bank,
+       and the top bit of every write address equals the load bank
 
 The ``steps`` proof is bounded because the step length is a timing argument over up to 56
 cycles, which neither pdr nor k-induction closed within the time ``make formal`` may take. A
@@ -174,5 +173,5 @@ Simulation assertions
    * - ``bank``
      - ``cbp_top_chk``
      - ``no_write_to_bound_bank``, ``no_load_start_on_bound_bank``,
-       ``writes_to_inactive_bank``, ``no_swap_during_load``, each write judged by the bank bit
-       of its address as in the proof
+       ``writes_to_inactive_bank``, ``no_swap_during_load`` (writes counted against banks as in
+       the proof)

@@ -24,14 +24,12 @@ Checks not complete
        both clean at both corners. ``iter_ctrl`` and ``stream`` were in detailed routing when
        work stopped, ``msg_store`` was stopped twice in detailed routing by the machine running
        out of memory, and ``vn_array`` and ``cfg_loader`` were synthesized only. None of them had
-       failed a check. The bank manager has not been laid out. Its run was 101,615 cells at 2
-       lanes, because its tables fell under the RAM wrapper's 4,096-bit flop limit and were
-       built from flops, and it held the loader. The tables now sit on macros at every lane
-       count and the loader has moved to ``cbp_top``, so the ``bank_mgr`` run synthesizes to
-       9,756 cells with 40 macros at 2 lanes (``make pnr-synth-bank_mgr``), but it has not been
-       through placement and routing yet.
+       failed a check. The bank manager has not been laid out. Since its tables went onto macros
+       and the loader left it, its ``bank_mgr`` run synthesizes to 9,756 cells with 40 macros at
+       2 lanes (``make pnr-synth-bank_mgr``), but it has not been placed or routed.
    * - gate-level check at full size
-     - ``make gate`` passes on the synthesized top level at 2 lanes. The full-size netlist
+     - ``make gate`` passes on the synthesized top level at 2 lanes. That run predates the
+       prior and strength tables on macros and has not been repeated since. The full-size netlist
        (about 2 million cells) and the 8-lane one were never simulated in Icarus, because a
        run would take many hours.
    * - formal step proof
