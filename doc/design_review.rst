@@ -184,3 +184,72 @@ specification before the affected RTL was written.
        exports ``M(0) = Λ``.
      - ``back_to_back`` (exports checked by sequence number with all-zero syndromes
        interleaved)
+
+Sliding-window front end
+------------------------
+
+The front end's plan was reviewed in the same way before its RTL was written. The detector
+arithmetic and the boundary update held on a worked phenomenological example (``RB = 1``,
+``W = 3``, ``C = 2``), which is now a test of the model. The findings below were fixed in the plan
+and are part of ``doc/window_interface.rst``. The tests are the cases in
+``dv/window/tests/cases``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - WR-1
+     - X and Z windows go out back to back, X never converges and Z is all zero. With one
+       correction buffer the engine walks X's table with ``s_cor_tready`` low, Z's correction
+       leaves the decoder late, and with TIMEOUT near BUDGET Z is committed as lost.
+     - serious
+     - Two correction buffers, one per window in flight, so ``s_cor_tready`` stays high.
+       TIMEOUT has a floor above the default BUDGET and stops at the correction's first beat.
+     - ``wr1_two_buffers`` (X answered at the longest delay, Z behind it, 96-entry tables,
+       ``m_commit`` ready 15% of cycles), with ``s_cor_tready`` checked in every cycle
+   * - WR-2
+     - Every decode runs to the deadline and a round arrives every 575 cycles. A step takes
+       about 1,320 cycles, so with ``C ≤ 2`` the backlog grows without bound.
+     - serious
+     - The specification gives the sustained round period as a formula of ``C``, BUDGET and
+       the table lengths. ``C ≥ 3`` keeps up at the defaults and a smaller ``C`` stalls the
+       readout, counted.
+     - ``wr2_rate_c3`` (no stall cycle) and ``wr2_rate_c1`` (stall cycles counted, every
+       commit exact)
+   * - WR-3
+     - The front end is reset alone after beat 6 of a syndrome packet, or twice in a row, or a
+       table is rewritten while a window is in flight. The decoder completes an 18-beat packet,
+       returns stale corrections whose restarted sequence numbers match new windows, or a
+       correction is walked with the new table.
+     - serious
+     - A correction with the decoder's error flag commits its window as lost. After reset the
+       front end sends one all-zero packet and drains every correction for TIMEOUT cycles after
+       it. Geometry and tables accept writes only while disabled and idle.
+     - ``resets`` (reset alone in a round, a window packet, a decode, a correction, a commit
+       packet and the drain, and twice within one decode) and ``registers`` (writes refused
+       while enabled and while a window is in flight)
+   * - WR-4
+     - The readout controller is reset alone and starts a new experiment without a final
+       round. The last window is never ready and the new first round is held for ever.
+     - serious
+     - A first round that arrives before a final round closes the old experiment as if its last
+       admitted round were final, flagged and counted.
+     - ``wr4_no_final`` (at every point of a window)
+   * - WR-5
+     - ``RB_Z = 0``, so Z never commits, the ring never frees a row and the intake stalls for
+       ever.
+     - serious
+     - A type with ``RB = 0`` counts as having committed every admitted round.
+     - ``wr5_only_x`` and ``wr5_only_z`` (more rounds than the ring holds, with a final round)
+   * - WR-6
+     - One missing correction costs two windows: the next window's correction is drained as
+       out of order and that window then times out as well.
+     - minor
+     - A correction that matches a later window in flight commits the older ones as lost and is
+       then applied.
+     - ``wr6_dropped_correction`` (exactly one window lost each time)
