@@ -11,7 +11,11 @@ SLANG_PARAMS_minimal := -G RELAY=0 -G POSTERIOR_EXPORT=0
 RTL_FILES := -f rtl/cbp.f -f rtl/cbp_chk.f
 RTL_SOURCES := $(shell grep -h '\.sv$$' rtl/cbp.f rtl/cbp_chk.f)
 
-.PHONY: all lint lint-lanes lint-format test elab clean accuracy $(addprefix lint-,$(BUILDS)) \
+# Sliding-window front end, a block of its own
+WINDOW_FILES := -f rtl/cbp_window.f -f rtl/cbp_window_chk.f
+WINDOW_SOURCES := $(shell grep -h '\.sv$$' rtl/cbp_window.f rtl/cbp_window_chk.f)
+
+.PHONY: all lint lint-lanes lint-format lint-window test elab elab-window clean accuracy $(addprefix lint-,$(BUILDS)) \
   $(addprefix elab-,$(BUILDS))
 
 all: lint test elab
@@ -19,12 +23,13 @@ all: lint test elab
 # One reduced build as well, because the lane count changes widths in every lane-parallel unit
 LINT_LANES ?= 2
 
-lint: lint-format $(addprefix lint-,$(BUILDS)) lint-lanes
+lint: lint-format $(addprefix lint-,$(BUILDS)) lint-lanes lint-window
 
 # With several files, --verify needs --inplace and then only reports, leaving the files as they are
 lint-format:
 	test -n "$(RTL_SOURCES)"
-	verible-verilog-format --verify --inplace $(RTL_SOURCES)
+	test -n "$(WINDOW_SOURCES)"
+	verible-verilog-format --verify --inplace $(sort $(RTL_SOURCES) $(WINDOW_SOURCES))
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	verilator --lint-only -Wall $(PARAMS_$*) $(RTL_FILES) --top-module cbp_top
@@ -37,11 +42,16 @@ lint-lanes:
 	  --top-module cbp_top
 	slang -Werror -D CBP_LANES=$(LINT_LANES) $(SLANG_PARAMS_default) $(RTL_FILES) --top cbp_top
 
+lint-window:
+	verilator --lint-only -Wall $(WINDOW_FILES) --top-module cbp_window_top
+	verilator --lint-only -Wall +define+CBP_LANES=$(LINT_LANES) $(WINDOW_FILES) --top-module cbp_window_top
+	slang -Werror $(WINDOW_FILES) --top cbp_window_top
+
 # COVERAGE=1 runs the suite from the instrumented build, so make coverage can report on it
 test:
 	python3 dv/run_tests.py --builds "$(BUILDS)" -j $(JOBS) $(if $(filter 1,$(COVERAGE)),--coverage)
 
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS)) elab-window
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	mkdir -p build/elab
@@ -50,6 +60,10 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # Logical failures of the bit-exact model against the float64 model, 20,000 samples (not in CI)
 accuracy:
 	python3 -m dv.model.accuracy --samples 20000
+
+elab-window:
+	mkdir -p build/elab
+	syn/elab.sh window build/elab/window.log
 
 clean:
 	rm -rf build
