@@ -27,7 +27,10 @@ interface cbp_window_cfg_if;
   logic                                          sending;
   logic             [    SEQ_W-1:0]              next_seq;
 
-  // Commit engine, where two windows can be lost in one cycle
+  // Commit engine, where two windows can be lost in one cycle. The register file reads base as
+  // the base round of each type within its experiment (BASE_X, BASE_Z), and it takes the block
+  // as idle while sending, in_flight, commit_busy and egress_busy are all low, so these must not
+  // all drop between a last syndrome beat and its window showing in in_flight.
   logic             [          1:0]              ev_lost;
   logic                                          ev_drained;
   logic                                          ev_timeout;

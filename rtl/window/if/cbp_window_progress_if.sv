@@ -9,7 +9,8 @@ interface cbp_window_progress_if;
   logic                             final_valid;
   logic [ ROUND_W-1:0]              final_round;
 
-  // Commit engine
+  // Commit engine. The ring ignores the base of a type with RB = 0; it must still equal
+  // admitted once the previous experiment is done, because a later geometry may decode that type.
   logic [   TYPES-1:0][ROUND_W-1:0] base;
 
   // Ring
