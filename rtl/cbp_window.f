@@ -12,6 +12,8 @@ rtl/window/cbp_window_csr.sv
 rtl/window/cbp_window_intake.sv
 rtl/window/cbp_window_ring.sv
 rtl/window/cbp_window_emit.sv
+rtl/window/cbp_window_commit_store.sv
+rtl/window/cbp_window_commit_walk.sv
 rtl/window/cbp_window_commit.sv
 rtl/window/cbp_window_egress.sv
 rtl/window/cbp_window_top.sv

@@ -36,5 +36,5 @@ interface cbp_window_progress_if;
       input base
   );
 
-  modport commit(input experiment_start, output base);
+  modport commit(input admitted, input experiment_start, output base);
 endinterface
