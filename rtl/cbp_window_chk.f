@@ -1,0 +1,2 @@
+rtl/window/chk/cbp_window_csr_chk.sv
+rtl/window/chk/cbp_window_csr_bind.sv
