@@ -234,7 +234,7 @@ class Case:
         return self.data
 
 
-def truth_chooser(wcodes, truths, starts, rng, noise=0.0):
+def truth_chooser(wcodes, truths, rng, noise=0.0):
     """Corrections equal to the true faults of each window, with an optional random error."""
 
     def choose(kind, index, window):
@@ -282,7 +282,7 @@ def case_basic():
                 "with the true faults as corrections so every commit leaves the next window clean.", 101)
     css, wc, geom = css_setup(rng, 4, 3)
     rounds, truths = experiments(css, [9, 7], 0.02, rng)
-    plan = DecoderPlan(rng, truth_chooser(wc, truths, None, rng))
+    plan = DecoderPlan(rng, truth_chooser(wc, truths, rng))
     case.segment(geom, rounds, plan, standard_host(geom))
     return case.finish()
 
@@ -462,7 +462,7 @@ def case_dropped():
             return "missing", {"expect": drops[(kind, index)]}
         return "normal", {"delay": int(rng.integers(DELAY_MIN, 300))}
 
-    plan = DecoderPlan(rng, truth_chooser(wc, truths, None, rng), fates)
+    plan = DecoderPlan(rng, truth_chooser(wc, truths, rng), fates)
     gaps = [PACED_GAP] * len(rounds)
     gaps[0] = 0
     # the windows after the final round chain without waiting for rounds, so drops stay before it
@@ -481,7 +481,7 @@ def case_no_final():
     rounds, truths = experiments(css, lengths, 0.02, rng, basis=None)
     tusers = experiment_tusers(lengths, [False] * 6 + [True])
     rounds = [Round(r.beats, t) for r, t in zip(rounds, tusers)]
-    plan = DecoderPlan(rng, truth_chooser(wc, truths, None, rng, noise=0.3))
+    plan = DecoderPlan(rng, truth_chooser(wc, truths, rng, noise=0.3))
     case.segment(geom, rounds, plan, standard_host(geom))
     return case.finish()
 
@@ -494,7 +494,7 @@ def case_final_mid_window():
     css, wc, geom = css_setup(rng, 4, 2, basis="z")
     lengths = [5, 6, 7, 8, 9, 1, 2, 3]
     rounds, truths = experiments(css, lengths, 0.03, rng, basis="z")
-    plan = DecoderPlan(rng, truth_chooser(wc, truths, None, rng, noise=0.2))
+    plan = DecoderPlan(rng, truth_chooser(wc, truths, rng, noise=0.2))
     case.segment(geom, rounds, plan, standard_host(geom))
     return case.finish()
 
@@ -548,7 +548,7 @@ def case_registers():
     def fates(kind, index, window):
         return "normal", {"delay": 900 if (kind, index) == ("x", 1) else int(rng.integers(DELAY_MIN, 400))}
 
-    plan = DecoderPlan(rng, truth_chooser(wc, truths, None, rng), fates)
+    plan = DecoderPlan(rng, truth_chooser(wc, truths, rng), fates)
     refused = 1 << ERROR_BITS["ENABLE_REFUSED"]
     write_refused = 1 << ERROR_BITS["WRITE_REFUSED"]
 
@@ -638,7 +638,7 @@ def case_resets():
     access = {"write": [REG["IRQ_ENABLE"], 0x3FF], "read": [REG["ID"], 0x43425731, 0xFFFFFFFF]}
     for seg in range(len(points) + 1):
         rounds, truths = experiments(css, [8], 0.02, rng, basis="z")
-        plan = DecoderPlan(rng, truth_chooser(wc, truths, None, rng),
+        plan = DecoderPlan(rng, truth_chooser(wc, truths, rng),
                            lambda k, i, w: ("normal", {"delay": int(rng.integers(200, DELAY_MAX))}))
         cut = seg < len(points)
         reset = ({"cycles": 4, "at": None, "access": None} if seg == 0 else
@@ -662,7 +662,7 @@ def case_back_to_back():
     # the sixth experiment's first round arrives without FIRST after a final round
     start = sum(lengths[:5])
     rounds[start] = Round(rounds[start].beats, rounds[start].tuser & ~1)
-    plan = DecoderPlan(rng, truth_chooser(wc, truths, None, rng, noise=0.1))
+    plan = DecoderPlan(rng, truth_chooser(wc, truths, rng, noise=0.1))
     case.segment(geom, rounds, plan, standard_host(geom))
     return case.finish()
 

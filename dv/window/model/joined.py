@@ -16,10 +16,8 @@ from dv.model import cbp_model as cm
 from dv.model import tables
 
 from . import codes, player
-from .frontend import TYPES, Answer, FrontEnd, Geometry, Round
-from .gen_cases import (GENERATOR, REG, Case, config_commands, enable_commands, final_commands, hex64,
-                        wait_idle)
-from .frontend import KIND_FRAME, Entry
+from .frontend import KIND_FRAME, TYPES, Answer, Entry, FrontEnd, Geometry, Round
+from .gen_cases import GENERATOR, Case, config_commands, enable_commands, final_commands, hex64, wait_idle
 
 W, C, Z = 4, 2, 7
 P_DATA = 0.01

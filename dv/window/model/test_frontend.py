@@ -3,7 +3,7 @@
 import numpy as np
 import pytest
 
-from dv.model.codes import BaseCode, gf2_mul
+from dv.model.codes import BaseCode
 
 from . import codes, player
 from .frontend import (KIND_BOUNDARY, KIND_FRAME, ST_FINAL, ST_LOST, ST_ROUNDS, Answer, Entry, FrontEnd, Geometry,
@@ -52,7 +52,6 @@ def test_noiseless_experiment_has_zero_detectors(basis):
 
 def test_measurement_error_gives_two_detectors():
     z = 8
-    h = BaseCode(z, 1, 2, [(0, 0, 0), (0, 1, 3)])
     geom = Geometry(w=3, c=2, rb={"x": 1, "z": 0}, z=z)
     outcomes = [0, 0, 0, 1 << 5, 0, 0]
     rounds = [Round([s], 1 if r == 0 else 0) for r, s in enumerate(outcomes)]
@@ -61,7 +60,6 @@ def test_measurement_error_gives_two_detectors():
         front.admit(rnd)
     rows = [front.detectors["x"][r][0] for r in range(len(outcomes))]
     assert rows == [0, 0, 0, 1 << 5, 1 << 5, 0]
-    del h
 
 
 def test_measurement_error_in_player_matches_window_code():
