@@ -66,7 +66,7 @@ Cases
    * - ``wr6_dropped_correction``
      - one missing correction of each type: exactly one window lost each time (WR-6)
    * - ``w_rb_12``, ``c_w_minus_1``
-     - ``W · RB = 12`` in three geometries and ``C = W − 1`` from ``W = 2`` to ``W = 12``
+     - ``W · RB = 12`` in three geometries and ``C = W − 1`` at ``W`` of 2, 3, 4 and 12
    * - ``full_ring``
      - rounds back to back with slow corrections, so the ring fills and ``s_rnd`` stalls
    * - ``final_mid_window``
