@@ -164,9 +164,11 @@ A round with ``FIRST`` set that arrives while an experiment is open and no final
 admitted closes that experiment as if its last admitted round were final. ``ERROR.NO_FINAL`` is
 set and ``CNT_NO_FINAL`` counts. The new round then waits like any round of a new experiment.
 
-The first round of a new experiment, and any round that arrives after a final round, is held
-with ``s_rnd_tready`` low until every round of the previous experiment has been committed by both
-types. A window therefore never spans two experiments.
+Once its final round is admitted, an experiment is closed. The next round opens a new
+experiment under the rule above, so it sets ``ERROR.NO_FIRST`` if its ``FIRST`` is clear. The
+first round of a new experiment is held with ``s_rnd_tready`` low until every round of the
+previous experiment has been committed by both types. A window therefore never spans two
+experiments.
 
 Admission
 ~~~~~~~~~
@@ -231,8 +233,8 @@ correction is not exactly 25 beats long (``ERROR.MALFORMED``) or its REJECTED bi
 (``ERROR.REJECTED``). Otherwise it is applied as below.
 
 Each window in flight has a timer that starts at its last syndrome beat. If no correction has
-been taken for the oldest window in flight within ``TIMEOUT`` cycles of that beat, the window
-is committed as lost (``ERROR.TIMEOUT``, ``CNT_TIMEOUT``). A correction whose first beat is
+been taken for the oldest window in flight that has none within ``TIMEOUT`` cycles of that beat,
+the window is committed as lost (``ERROR.TIMEOUT``, ``CNT_TIMEOUT``). A correction whose first beat is
 accepted exactly ``TIMEOUT`` cycles after the last syndrome beat is still taken. A correction
 that arrives after its window was lost matches no window and is drained.
 
@@ -347,8 +349,9 @@ value before the write.
 
 Registers marked G (geometry) accept a write only while ``ENABLED`` and ``CHECKING`` are clear,
 the block is idle and no round is in the ring. Otherwise the write is ignored, gets ``OKAY`` and
-sets ``ERROR.WRITE_REFUSED``. The block is idle when no window packet is being sent, no window is
-in flight, no correction is being stored or applied and no commit packet waits or is being sent.
+sets ``ERROR.WRITE_REFUSED``. The block is idle when no window packet or flush packet is being
+sent, no window is in flight, no correction is being stored or applied and no commit packet waits
+or is being sent.
 
 .. list-table::
    :header-rows: 1
@@ -519,7 +522,7 @@ of either type ends within
 
 cycles of the end of the step before it, and the front end admits one round every
 ``ceil(T_STEP / C)`` cycles without stalling ``s_rnd``, provided ``W + C ≤ CAP``. At the default
-``BUDGET`` of 1,150, 96-entry tables and ``W · RB = 12``, ``T_STEP`` is 1,430 cycles, so
+``BUDGET`` of 1,150, 96-entry tables and ``W · RB = 12``, ``T_STEP`` is 1,462 cycles, so
 ``C ≥ 3`` keeps up with one round every 575 cycles and a smaller ``C`` stalls the readout.
 
 Reset
