@@ -14,6 +14,15 @@ TABLE = Path(__file__).resolve().parent / "table.tsv"
 UNITS = ["csr", "ingress", "msg", "cn", "vn", "ctrl", "sel", "egress"]
 PER_CLASS = 15
 RANDOM_WORD = "calamander"
+ID_PREFIX = "m"
+BLOCK = "decoder"
+
+# The window front end keeps its own table. Its units share rtl/window, so a unit is a file
+# stem there (cbp_window_commit takes cbp_window_commit_store and cbp_window_commit_walk too).
+WINDOW_TABLE = Path(__file__).resolve().parent / "window_table.tsv"
+WINDOW_UNITS = ["csr", "intake", "ring", "emit", "commit", "egress"]
+WINDOW_RANDOM_WORD = "calamander-window"
+WINDOW_ID_PREFIX = "w"
 COLUMNS = ["id", "unit", "file", "line", "class", "operator", "test", "in_ci", "waiver", "open",
            "old", "new"]
 
@@ -48,6 +57,23 @@ CASE_TESTS = {
 KEYWORD_TESTS = [
     ("RELAY", "solutions_legs"),
     ("cut_off", "deadline_cutoff"),
+]
+
+WINDOW_CASE_TESTS = {
+    "rtl/window/cbp_window_csr.sv": "registers",
+    "rtl/window/cbp_window_intake.sv": "random_two_type_14",
+    "rtl/window/cbp_window_ring.sv": "full_ring",
+    "rtl/window/cbp_window_emit.sv": "final_mid_window",
+    "rtl/window/cbp_window_commit.sv": "basic_toric",
+    "rtl/window/cbp_window_commit_store.sv": "wr6_dropped_correction",
+    "rtl/window/cbp_window_commit_walk.sv": "basic_toric",
+    "rtl/window/cbp_window_egress.sv": "wr1_two_buffers",
+}
+
+WINDOW_KEYWORD_TESTS = [
+    ("flush", "resets"),
+    ("drain", "resets"),
+    ("timeout", "wr5_only_x"),
 ]
 
 # Names that mark a control signal, matched against the words of an assignment target
@@ -255,13 +281,31 @@ def applicable(code, context):
     return [name for name, operator in OPERATORS if operator(code, context) is not None]
 
 
+def git(*args):
+    return subprocess.run(["git", *args], cwd=ROOT, check=True, capture_output=True,
+                          text=True).stdout
+
+
+def unit_files(unit):
+    """Committed .sv files of a unit, so that edits in progress never reach the table."""
+    if BLOCK == "window":
+        names = git("ls-tree", "--name-only", "HEAD", "rtl/window/").split()
+        pattern = re.compile(rf"rtl/window/cbp_window_{unit}(_\w+)?\.sv")
+        return sorted(name for name in names if pattern.fullmatch(name))
+    names = git("ls-tree", "--name-only", "HEAD", f"rtl/{unit}/").split()
+    return sorted(name for name in names if name.endswith(".sv"))
+
+
+def committed_lines(relative):
+    return git("show", f"HEAD:{relative}").splitlines()
+
+
 def candidates():
     rows = []
     for unit in UNITS:
-        for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
-            lines = path.read_text().splitlines()
+        for relative in unit_files(unit):
+            lines = committed_lines(relative)
             context = {"bits": one_bit_names(lines)}
-            relative = str(path.relative_to(ROOT))
             for number, text in enumerate(lines, start=1):
                 code = code_part(text)
                 if not code.strip() or SKIP_START.match(code) or RESET_TEST.match(code):
@@ -304,6 +348,11 @@ def pick_operator(row, index):
 
 
 def test_of(path, text):
+    if BLOCK == "window":
+        for word, case in WINDOW_KEYWORD_TESTS:
+            if word in code_part(text):
+                return "dv/window/tests/cases/" + case
+        return "dv/window/tests/cases/" + WINDOW_CASE_TESTS[path]
     if path in UNIT_TESTS:
         return UNIT_TESTS[path]
     folder = str(Path(path).parent)
@@ -361,6 +410,33 @@ def write_table(rows):
         writer.writerows(rows)
 
 
+def renumber():
+    """Moves each row to the committed line that holds its statement. A statement found at
+    several places goes to the one nearest its old line, and the output says so."""
+    rows = read_table()
+    gone = []
+    for row in rows:
+        lines = committed_lines(row["file"]) if row["file"] in git(
+            "ls-tree", "-r", "--name-only", "HEAD", row["file"]).split() else []
+        old = int(row["line"])
+        places = [number for number, text in enumerate(lines, start=1) if text == row["old"]]
+        if not places:
+            squeezed = " ".join(row["old"].split())
+            places = [number for number, text in enumerate(lines, start=1)
+                      if " ".join(text.split()) == squeezed]
+        if not places:
+            gone.append(row["id"])
+            print(f"{row['id']} {row['file']}:{old} statement gone")
+            continue
+        nearest = min(places, key=lambda number: abs(number - old))
+        if nearest != old or len(places) > 1:
+            note = f", nearest of lines {', '.join(map(str, places))}" if len(places) > 1 else ""
+            print(f"{row['id']} {row['file']}:{old} now at line {nearest}{note}")
+        row["line"] = str(nearest)
+    write_table(rows)
+    return 1 if gone else 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--add", type=int, default=0,
@@ -369,7 +445,17 @@ def main():
                         help="with --add, draw rows of this class only")
     parser.add_argument("--list", action="store_true",
                         help="print the candidate counts per unit and class and stop")
+    parser.add_argument("--block", choices=["decoder", "window"], default="decoder",
+                        help="the decoder's table or the window front end's")
+    parser.add_argument("--renumber", action="store_true",
+                        help="give every row the line where its statement now is and stop")
     args = parser.parse_args()
+    if args.block == "window":
+        global TABLE, UNITS, RANDOM_WORD, ID_PREFIX, BLOCK  # pylint: disable=global-statement
+        TABLE, UNITS, RANDOM_WORD = WINDOW_TABLE, WINDOW_UNITS, WINDOW_RANDOM_WORD
+        ID_PREFIX, BLOCK = WINDOW_ID_PREFIX, "window"
+    if args.renumber:
+        return renumber()
 
     pool = candidates()
     if args.list:
@@ -403,7 +489,7 @@ def main():
         last_id += 1
         operator, new_text = pick_operator(row, last_id - 1)
         rows.append({
-            "id": f"m{last_id:02d}",
+            "id": f"{ID_PREFIX}{last_id:02d}",
             "unit": row["unit"],
             "file": row["file"],
             "line": row["line"],
