@@ -1,0 +1,387 @@
+// Host of the window front end: runs the host script of every segment on the AXI4-Lite port.
+// Every task starts and ends just after a falling clock edge, so the access after a reset
+// drives the bus in the first cycle after it.
+module tb_window_host
+  import cbp_window_pkg::AXIL_ADDR_W;
+  import cbp_window_pkg::AXIL_DATA_W;
+#(
+    // In the joined testbench the decoder's host runs first
+    parameter bit AFTER_DECODER_HOST = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    output logic                     s_axil_awvalid,
+    input  logic                     s_axil_awready,
+    output logic [  AXIL_ADDR_W-1:0] s_axil_awaddr,
+    output logic [              2:0] s_axil_awprot,
+    output logic                     s_axil_wvalid,
+    input  logic                     s_axil_wready,
+    output logic [  AXIL_DATA_W-1:0] s_axil_wdata,
+    output logic [AXIL_DATA_W/8-1:0] s_axil_wstrb,
+    input  logic                     s_axil_bvalid,
+    output logic                     s_axil_bready,
+    input  logic [              1:0] s_axil_bresp,
+    output logic                     s_axil_arvalid,
+    input  logic                     s_axil_arready,
+    output logic [  AXIL_ADDR_W-1:0] s_axil_araddr,
+    output logic [              2:0] s_axil_arprot,
+    input  logic                     s_axil_rvalid,
+    output logic                     s_axil_rready,
+    input  logic [  AXIL_DATA_W-1:0] s_axil_rdata,
+    input  logic [              1:0] s_axil_rresp,
+    input  logic                     irq
+);
+
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [AXIL_ADDR_W-1:0] REG_ID = cbp_window_pkg::REG_ID;
+  localparam logic [AXIL_ADDR_W-1:0] REG_IRQ_ENABLE = cbp_window_pkg::REG_IRQ_ENABLE;
+  localparam logic [AXIL_ADDR_W-1:0] REG_STATUS = cbp_window_pkg::REG_STATUS;
+  localparam logic [AXIL_ADDR_W-1:0] REG_CNT_DRAINED = cbp_window_pkg::REG_COUNTERS + 12'(
+      4 * cbp_window_pkg::CNT_DRAINED);
+  localparam int unsigned WAIT_DONE_CYCLES = 64;
+
+  initial begin
+    s_axil_awvalid = 1'b0;
+    s_axil_awaddr  = '0;
+    s_axil_awprot  = '0;
+    s_axil_wvalid  = 1'b0;
+    s_axil_wdata   = '0;
+    s_axil_wstrb   = '0;
+    s_axil_bready  = 1'b0;
+    s_axil_arvalid = 1'b0;
+    s_axil_araddr  = '0;
+    s_axil_arprot  = '0;
+    s_axil_rready  = 1'b0;
+  end
+
+  // The segment whose script runs. A reset of the front end ends it, and every wait below
+  // gives up once that happens.
+  int segment = 0;
+
+  function automatic bit cut();
+    return tb_window_pkg::epoch() != segment;
+  endfunction
+
+  task automatic next_cycle();
+    @(posedge clk);
+    @(negedge clk);
+  endtask
+
+  // Register port
+  task automatic axil_write(input logic [AXIL_ADDR_W-1:0] addr, input logic [AXIL_DATA_W-1:0] data,
+                            output logic [1:0] resp, output bit done);
+    bit address_done;
+    bit data_done;
+    done = 0;
+    resp = '1;
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr = addr;
+    s_axil_wvalid = 1'b1;
+    s_axil_wdata = data;
+    s_axil_wstrb = '1;
+    address_done = 0;
+    data_done = 0;
+    while (!(address_done && data_done) && !cut()) begin
+      @(posedge clk);
+      if (s_axil_awvalid && s_axil_awready) address_done = 1;
+      if (s_axil_wvalid && s_axil_wready) data_done = 1;
+      @(negedge clk);
+      if (address_done) s_axil_awvalid = 1'b0;
+      if (data_done) s_axil_wvalid = 1'b0;
+    end
+
+    s_axil_bready = 1'b1;
+    while (!cut()) begin
+      @(posedge clk);
+      if (s_axil_bvalid) begin
+        resp = s_axil_bresp;
+        done = 1;
+        break;
+      end
+    end
+    @(negedge clk);
+    s_axil_bready = 1'b0;
+  endtask
+
+  task automatic axil_read(input logic [AXIL_ADDR_W-1:0] addr, output logic [AXIL_DATA_W-1:0] data,
+                           output logic [1:0] resp, output bit done);
+    done = 0;
+    data = '0;
+    resp = '1;
+    s_axil_arvalid = 1'b1;
+    s_axil_araddr = addr;
+    while (!cut()) begin
+      @(posedge clk);
+      if (s_axil_arready) break;
+    end
+    @(negedge clk);
+    s_axil_arvalid = 1'b0;
+
+    s_axil_rready  = 1'b1;
+    while (!cut()) begin
+      @(posedge clk);
+      if (s_axil_rvalid) begin
+        data = s_axil_rdata;
+        resp = s_axil_rresp;
+        done = 1;
+        break;
+      end
+    end
+    @(negedge clk);
+    s_axil_rready = 1'b0;
+  endtask
+
+  task automatic write_checked(input logic [AXIL_ADDR_W-1:0] addr,
+                               input logic [AXIL_DATA_W-1:0] data, input logic [1:0] expected,
+                               input int line);
+    logic [1:0] resp;
+    bit done;
+    axil_write(addr, data, resp, done);
+    if (!done) return;
+    tb_pkg::check(resp == expected, $sformatf(
+                  "segment %0d command %0d: write %03h response %0d, expected %0d",
+                  segment,
+                  line,
+                  addr,
+                  resp,
+                  expected
+                  ));
+  endtask
+
+  task automatic read_checked(
+      input logic [AXIL_ADDR_W-1:0] addr, input logic [AXIL_DATA_W-1:0] value,
+      input logic [AXIL_DATA_W-1:0] mask, input logic [1:0] expected, input int line);
+    logic [AXIL_DATA_W-1:0] data;
+    logic [1:0] resp;
+    bit done;
+    axil_read(addr, data, resp, done);
+    if (!done) return;
+    tb_pkg::check(resp == expected && (data & mask) == (value & mask), $sformatf(
+                  "segment %0d command %0d: read %03h gave %08h response %0d, expected %08h mask %08h response %0d",
+                  segment,
+                  line,
+                  addr,
+                  data,
+                  resp,
+                  value,
+                  mask,
+                  expected
+                  ));
+  endtask
+
+  task automatic read_at_least(input logic [AXIL_ADDR_W-1:0] addr,
+                               input logic [AXIL_DATA_W-1:0] value, input int line);
+    logic [AXIL_DATA_W-1:0] data;
+    logic [1:0] resp;
+    bit done;
+    axil_read(addr, data, resp, done);
+    if (!done) return;
+    tb_pkg::check(resp == RESP_OKAY && data >= value, $sformatf(
+                  "segment %0d command %0d: read %03h gave %0d response %0d, expected at least %0d",
+                  segment,
+                  line,
+                  addr,
+                  data,
+                  resp,
+                  value
+                  ));
+  endtask
+
+  // Reads STATUS until the masked value matches, for at most limit cycles
+  task automatic wait_status(input logic [AXIL_DATA_W-1:0] value,
+                             input logic [AXIL_DATA_W-1:0] mask, input longint limit,
+                             input int line);
+    logic [AXIL_DATA_W-1:0] data;
+    logic [1:0] resp;
+    bit done;
+    longint first;
+    first = tb_pkg::cycle;
+    while (!cut()) begin
+      axil_read(REG_STATUS, data, resp, done);
+      if (!done) return;
+      if (resp == RESP_OKAY && (data & mask) == value) begin
+        tb_pkg::check(1, "");
+        return;
+      end
+      if (tb_pkg::cycle - first > limit) begin
+        tb_pkg::fail($sformatf(
+                     "segment %0d command %0d: STATUS %08h after %0d cycles, expected %08h mask %08h",
+                     segment,
+                     line,
+                     data,
+                     tb_pkg::cycle - first,
+                     value,
+                     mask
+                     ));
+        return;
+      end
+    end
+  endtask
+
+  // A write and a read on the bus while rst_n is low, to show that neither is taken. They are
+  // dropped before the first cycle after the reset, or replaced by the segment's access.
+  task automatic requests_in_reset(input logic on);
+    s_axil_awvalid = on;
+    s_axil_awaddr  = REG_IRQ_ENABLE;
+    s_axil_wvalid  = on;
+    s_axil_wdata   = '1;
+    s_axil_wstrb   = '1;
+    s_axil_arvalid = on;
+    s_axil_araddr  = REG_ID;
+    s_axil_bready  = 1'b0;
+    s_axil_rready  = 1'b0;
+  endtask
+
+  task automatic access (input tb_window_pkg::segment_item item);
+    longint first;
+    first = tb_pkg::cycle;
+    fork
+      write_checked(item.write_addr, item.write_data, RESP_OKAY, 0);
+      read_checked(item.read_addr, item.read_value, item.read_mask, RESP_OKAY, 0);
+    join
+    tb_pkg::check(tb_pkg::first_cycle == first, $sformatf(
+                  "segment %0d: access made in cycle %0d, first cycle after reset %0d",
+                  segment,
+                  first,
+                  tb_pkg::first_cycle
+                  ));
+  endtask
+
+  function automatic int type_of(input string token);
+    return tb_pkg::dec_value(token) & 1;
+  endfunction
+
+  function automatic int arguments_of(input string command);
+    case (command)
+      "write", "write_err", "read_min": return 2;
+      "read", "wait_status": return 3;
+      "read_err", "read_drained", "idle", "wait_rounds", "irq": return 1;
+      "wait_syn", "wait_commit": return 2;
+      "wait_done": return 0;
+      default: return -1;
+    endcase
+  endfunction
+
+  task automatic run_command(input string tokens[$], input int line);
+    int kind;
+    case (tokens[0])
+      "write": begin
+        write_checked(AXIL_ADDR_W'(tb_pkg::hex_value(tokens[1])), AXIL_DATA_W'(tb_pkg::hex_value(
+                      tokens[2])), RESP_OKAY, line);
+      end
+      "write_err": begin
+        write_checked(AXIL_ADDR_W'(tb_pkg::hex_value(tokens[1])), AXIL_DATA_W'(tb_pkg::hex_value(
+                      tokens[2])), RESP_SLVERR, line);
+      end
+      "read": begin
+        read_checked(AXIL_ADDR_W'(tb_pkg::hex_value(tokens[1])), AXIL_DATA_W'(tb_pkg::hex_value(
+                     tokens[2])), AXIL_DATA_W'(tb_pkg::hex_value(tokens[3])), RESP_OKAY, line);
+      end
+      "read_err": begin
+        read_checked(AXIL_ADDR_W'(tb_pkg::hex_value(tokens[1])), '0, '1, RESP_SLVERR, line);
+      end
+      "read_drained": begin
+        read_checked(REG_CNT_DRAINED, AXIL_DATA_W'(tb_pkg::hex_value(tokens[1]
+                     )) + AXIL_DATA_W'(tb_window_pkg::stale_corrections), '1, RESP_OKAY, line);
+      end
+      "read_min": begin
+        read_at_least(AXIL_ADDR_W'(tb_pkg::hex_value(tokens[1])), AXIL_DATA_W'(tb_pkg::hex_value(
+                      tokens[2])), line);
+      end
+      "wait_status": begin
+        wait_status(AXIL_DATA_W'(tb_pkg::hex_value(tokens[1])), AXIL_DATA_W'(tb_pkg::hex_value(
+                    tokens[2])), longint'(tb_pkg::dec_value(tokens[3])), line);
+      end
+      "idle": begin
+        repeat (tb_pkg::dec_value(
+            tokens[1]
+        )) begin
+          if (cut()) break;
+          next_cycle();
+        end
+      end
+      "wait_rounds": begin
+        while (!cut() && tb_window_pkg::rounds_done < tb_pkg::dec_value(tokens[1])) next_cycle();
+      end
+      "wait_syn": begin
+        kind = type_of(tokens[1]);
+        while (!cut() && tb_window_pkg::seen_windows(
+            segment, kind
+        ) <= tb_pkg::dec_value(
+            tokens[2]
+        ))
+        next_cycle();
+      end
+      "wait_commit": begin
+        kind = type_of(tokens[1]);
+        while (!cut() && tb_window_pkg::seen_commits(
+            segment, kind
+        ) <= tb_pkg::dec_value(
+            tokens[2]
+        ))
+        next_cycle();
+      end
+      "wait_done": begin
+        while (!cut() && !tb_window_pkg::segment_done()) next_cycle();
+        repeat (WAIT_DONE_CYCLES) begin
+          if (cut()) break;
+          next_cycle();
+        end
+      end
+      "irq": begin
+        @(posedge clk);
+        if (!cut()) begin
+          tb_pkg::check(irq === (tb_pkg::dec_value(tokens[1]) != 0), $sformatf(
+                        "segment %0d command %0d: irq %b in cycle %0d, expected %s",
+                        segment,
+                        line,
+                        irq,
+                        tb_pkg::cycle,
+                        tokens[1]
+                        ));
+        end
+        @(negedge clk);
+      end
+      default: begin
+        tb_pkg::fail($sformatf(
+                     "segment %0d command %0d: unknown command %s", segment, line, tokens[0]));
+      end
+    endcase
+  endtask
+
+  // Scripts, one per segment. The script of a segment starts in the first cycle after the
+  // reset that begins it.
+  initial begin
+    string tokens[$];
+    wait (tb_window_pkg::tc != null && rst_n === 1'b1);
+    if (AFTER_DECODER_HOST) wait (tb_pkg::host_done);
+    foreach (tb_window_pkg::tc.segments[s]) begin
+      if (s > 0) begin
+        while (tb_window_pkg::epoch() < s) @(negedge clk);
+        segment = s;
+        requests_in_reset(1'b1);
+        wait (rst_n === 1'b1);
+        requests_in_reset(1'b0);
+        if (tb_window_pkg::tc.segments[s].access) access (tb_window_pkg::tc.segments[s]);
+      end
+      segment = s;
+      if (tb_window_pkg::tc.host.exists(s)) begin
+        foreach (tb_window_pkg::tc.host[s][n]) begin
+          if (cut()) break;
+          tokens = tb_window_pkg::tc.host[s][n];
+          if (tokens.size() != 1 + arguments_of(tokens[0])) begin
+            tb_pkg::fail(
+                $sformatf(
+                "segment %0d command %0d: unknown command or wrong number of fields", s, n + 1));
+            continue;
+          end
+          run_command(tokens, n + 1);
+        end
+      end
+    end
+    tb_window_pkg::host_done = 1;
+  end
+
+endmodule
