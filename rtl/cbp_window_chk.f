@@ -1,2 +1,4 @@
 rtl/window/chk/cbp_window_csr_chk.sv
 rtl/window/chk/cbp_window_csr_bind.sv
+rtl/window/chk/cbp_window_intake_chk.sv
+rtl/window/chk/cbp_window_intake_bind.sv
