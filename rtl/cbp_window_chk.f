@@ -2,3 +2,5 @@ rtl/window/chk/cbp_window_csr_chk.sv
 rtl/window/chk/cbp_window_csr_bind.sv
 rtl/window/chk/cbp_window_intake_chk.sv
 rtl/window/chk/cbp_window_intake_bind.sv
+rtl/window/chk/cbp_window_ring_chk.sv
+rtl/window/chk/cbp_window_ring_bind.sv

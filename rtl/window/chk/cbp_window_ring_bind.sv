@@ -1,0 +1,25 @@
+// Binds the ring checker into cbp_window_ring
+bind cbp_window_ring cbp_window_ring_chk u_ring_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rb(cfg.geom.rb),
+    .admitted(progress.admitted),
+    .base(progress.base),
+    .rounds(progress.rounds),
+    .room(progress.room),
+    .write_en(write_port.en),
+    .write_type(write_port.win_type),
+    .write_round(write_port.round),
+    .write_row(write_port.row),
+    .write_data(write_port.data),
+    .read_en(read_port.en),
+    .read_type(read_port.win_type),
+    .read_round(read_port.round),
+    .read_row(read_port.row),
+    .read_data(read_port.rdata),
+    .update_en(update_port.en),
+    .update_type(update_port.win_type),
+    .update_round(update_port.round),
+    .update_row(update_port.row),
+    .update_data(update_port.data)
+);
