@@ -86,10 +86,12 @@
 #define CBP_WINDOW_GEOMETRY_RB_Z_MASK     0x00007000u
 #define CBP_WINDOW_GEOMETRY_Z_SHIFT       16u
 #define CBP_WINDOW_GEOMETRY_Z_MASK        0x007F0000u
-#define CBP_WINDOW_GEOMETRY(w, c, rb_x, rb_z, z)                                                  \
-  (((uint32_t)(w) << CBP_WINDOW_GEOMETRY_W_SHIFT) | ((uint32_t)(c) << CBP_WINDOW_GEOMETRY_C_SHIFT) |   \
-   ((uint32_t)(rb_x) << CBP_WINDOW_GEOMETRY_RB_X_SHIFT) |                                       \
-   ((uint32_t)(rb_z) << CBP_WINDOW_GEOMETRY_RB_Z_SHIFT) | ((uint32_t)(z) << CBP_WINDOW_GEOMETRY_Z_SHIFT))
+#define CBP_WINDOW_GEOMETRY(w, c, rb_x, rb_z, z)          \
+  (((uint32_t)(w) << CBP_WINDOW_GEOMETRY_W_SHIFT) |       \
+   ((uint32_t)(c) << CBP_WINDOW_GEOMETRY_C_SHIFT) |       \
+   ((uint32_t)(rb_x) << CBP_WINDOW_GEOMETRY_RB_X_SHIFT) | \
+   ((uint32_t)(rb_z) << CBP_WINDOW_GEOMETRY_RB_Z_SHIFT) | \
+   ((uint32_t)(z) << CBP_WINDOW_GEOMETRY_Z_SHIFT))
 
 /* Geometry limits */
 #define CBP_WINDOW_W_MIN                  2u
@@ -129,10 +131,11 @@
 #define CBP_WINDOW_ENTRY_FRAME            0x00008000u
 #define CBP_WINDOW_ENTRY_TARGET_SHIFT     16u
 #define CBP_WINDOW_ENTRY_TARGET_MASK      0x001F0000u
-#define CBP_WINDOW_ENTRY(source, round, shift, frame, target)                                      \
-  (((uint32_t)(source) << CBP_WINDOW_ENTRY_SOURCE_SHIFT) |                                       \
-   ((uint32_t)(round) << CBP_WINDOW_ENTRY_ROUND_SHIFT) |                                         \
-   ((uint32_t)(shift) << CBP_WINDOW_ENTRY_SHIFT_SHIFT) | ((frame) ? CBP_WINDOW_ENTRY_FRAME : 0u) |     \
+#define CBP_WINDOW_ENTRY(source, round, shift, frame, target) \
+  (((uint32_t)(source) << CBP_WINDOW_ENTRY_SOURCE_SHIFT) |     \
+   ((uint32_t)(round) << CBP_WINDOW_ENTRY_ROUND_SHIFT) |       \
+   ((uint32_t)(shift) << CBP_WINDOW_ENTRY_SHIFT_SHIFT) |       \
+   ((frame) ? CBP_WINDOW_ENTRY_FRAME : 0u) |                   \
    ((uint32_t)(target) << CBP_WINDOW_ENTRY_TARGET_SHIFT))
 
 /* Round stream tuser */
