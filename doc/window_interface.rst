@@ -163,6 +163,10 @@ is its round 0. If its ``FIRST`` is clear it is still taken as a first round, an
 A round with ``FIRST`` set that arrives while an experiment is open and no final round has been
 admitted closes that experiment as if its last admitted round were final. ``ERROR.NO_FINAL`` is
 set and ``CNT_NO_FINAL`` counts. The new round then waits like any round of a new experiment.
+The closing happens in the first cycle in which such a round is offered at a round boundary
+while the block is enabled, so a ``FIRST`` round offered while the block is disabled closes
+nothing until the block is enabled again. ``ERROR.NO_FIRST`` and ``CNT_NO_FIRST`` act at the first
+beat of the round.
 
 Once its final round is admitted, an experiment is closed. The next round opens a new
 experiment under the rule above, so it sets ``ERROR.NO_FIRST`` if its ``FIRST`` is clear. The
@@ -352,6 +356,8 @@ the block is idle and no round is in the ring. Otherwise the write is ignored, g
 sets ``ERROR.WRITE_REFUSED``. The block is idle when no window packet or flush packet is being
 sent, no window is in flight, no correction is being stored or applied and no commit packet waits
 or is being sent.
+A round whose first beat has been accepted and whose rows are not all in the ring yet counts as
+a round in the ring here. A refused write sets the flag whatever its byte strobes.
 
 .. list-table::
    :header-rows: 1
@@ -496,6 +502,13 @@ the same cycle. A flag set in the cycle a write clears it stays set. The reset `
 ``W = 2``, ``C = 1``, ``RB_X = RB_Z = 1`` and ``Z = 64``, and the reset ``MODES`` sends X windows
 to slot 0 and Z windows to slot 1.
 
+``STATUS.EXPERIMENT_OPEN`` is set from the first beat of an experiment's first round until its
+final round is admitted or the experiment is closed by a ``FIRST`` round. ``STATUS.FINAL_SEEN`` is
+set from then until the first beat of the next experiment's first round. ``ROUND_NEXT`` reads 0
+while no experiment is open, because the next round admitted will be round 0 of a new one. An
+event at the ports reaches its counter and ``ERROR`` bit up to two cycles later, so a read in the
+cycles right after the event can still return the value before it.
+
 Enable and disable
 ~~~~~~~~~~~~~~~~~~
 
@@ -503,8 +516,10 @@ Writing ENABLE = 1 while ``ENABLED`` is clear starts a check of the geometry and
 table entries. ``CHECKING`` is set while it waits for the block to be idle and while it reads the
 tables, which takes at most 200 cycles once idle. If every rule of Geometry holds, ``ENABLED``
 is set. Otherwise ``ENABLED`` stays clear, CONTROL.ENABLE clears and ``ERROR.ENABLE_REFUSED`` is
-set. Writing ENABLE = 0 clears ``ENABLED`` and stops a check. CONTROL.ENABLE reads 1 while
-``ENABLED`` or ``CHECKING`` is set.
+set. Writing ENABLE = 0 clears ``ENABLED`` and stops a check. Writing ENABLE = 1 while
+``ENABLED`` or ``CHECKING`` is set changes nothing, so a check in progress runs on. CONTROL.ENABLE
+reads 1 while ``ENABLED`` or ``CHECKING`` is set. Note that CLEAR_COUNTERS is written together
+with ENABLE, so clearing the counters of an enabled block takes a write of 3.
 
 While ``ENABLED`` is clear, no round is admitted and no window is sent, but a round whose first
 beat was accepted is completed, windows in flight receive their corrections or time out, and
