@@ -24,6 +24,14 @@ VERILATOR = [
 WINDOW_FILES = ["-f", "rtl/cbp_window.f", "-f", "rtl/cbp_window_chk.f"]
 DECODER_FILES = ["-f", "rtl/cbp.f", "-f", "rtl/cbp_chk.f"]
 
+
+def joined_files():
+    """The decoder's files, then the front end's files that the decoder does not share."""
+    shared = set((ROOT / "rtl" / "cbp.f").read_text().split())
+    own = [line for line in (ROOT / "rtl" / "cbp_window.f").read_text().split()
+           if line not in shared]
+    return DECODER_FILES + own + ["-f", "rtl/cbp_window_chk.f", "-f", "dv/window/tb/joined.f"]
+
 # Builds of the testbench: lanes of the build, cases it runs, top and sources
 BUILDS = {
     "default": {"lanes": 64, "kind": "standalone", "top": "tb_window_top", "defines": [],
@@ -31,9 +39,8 @@ BUILDS = {
     "lanes2": {"lanes": 2, "kind": "standalone", "top": "tb_window_top",
                "defines": ["+define+CBP_LANES=2"],
                "files": WINDOW_FILES + ["-f", "dv/window/tb/files.f"]},
-    "joined": {"lanes": 64, "kind": "joined", "top": "tb_window_joined",
-               "defines": ["-GRELAY=1", "-GPOSTERIOR_EXPORT=1"],
-               "files": DECODER_FILES + WINDOW_FILES + ["-f", "dv/window/tb/joined.f"]},
+    "joined": {"lanes": 64, "kind": "joined", "top": "tb_window_joined", "defines": [],
+               "files": None},
 }
 BUILD_TIMEOUT = 3600
 CASE_TIMEOUT = 900
@@ -114,6 +121,8 @@ def host_line(segment, command):
         fields = [hex32(args[0]), hex32(args[1])]
     elif name == "wait_status":
         fields = [hex32(args[0]), hex32(args[1]), str(int(args[2]))]
+    elif name == "wait_reg":
+        fields = [hex32(args[0]), hex32(args[1]), hex32(args[2]), str(int(args[3]))]
     elif name in ("idle", "wait_rounds", "irq"):
         fields = [str(int(args[0]))]
     elif name in ("wait_syn", "wait_commit"):
@@ -128,6 +137,8 @@ def host_line(segment, command):
 def point_fields(at):
     if at is None:
         return ["none"]
+    if at == "host_done":
+        return ["host_done"]
     if "round" in at:
         return ["round", str(at["round"]), str(at["beat"])]
     if "syn" in at and "plus" in at:
@@ -218,7 +229,11 @@ def write_joined(case, folder, settings):
         host.append(f"write {int(addr):02x} {int(data):08x}")
     (folder / "decoder_host.txt").write_text("".join(line + "\n" for line in host))
     settings.append(f"budget {budget}")
-    for slot, code in enumerate(case.get("codes", [])):
+    # A type's code sits in the slot its window packets carry
+    syn = case["segments"][0].get("expect", {}).get("syn", {})
+    for name, code in case.get("codes", {}).items():
+        packets = syn.get(name, [])
+        slot = int(packets[0]["slot"]) if packets else TYPES[name]
         text = [f"Z {code['z']} {code['mb']} {code['nb']}"]
         text += [f"{r} {c} {s}" for r, c, s in code["blocks"]]
         for bank in (0, 1):
@@ -244,7 +259,8 @@ def build_tb(out, build, jobs):
     obj.mkdir(parents=True, exist_ok=True)
     log = out / "logs" / f"tb_{build}_build.log"
     code, output = run(VERILATOR + ["--build-jobs", str(jobs), "-Mdir", str(obj), "--top-module",
-                                    spec["top"]] + spec["defines"] + spec["files"], log,
+                                    spec["top"]] + spec["defines"] +
+                       (spec["files"] or joined_files()), log,
                        BUILD_TIMEOUT, environment())
     if code != 0:
         return None, f"testbench build failed: {last_error(output)}"

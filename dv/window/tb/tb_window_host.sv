@@ -189,27 +189,28 @@ module tb_window_host
                   ));
   endtask
 
-  // Reads STATUS until the masked value matches, for at most limit cycles
-  task automatic wait_status(input logic [AXIL_DATA_W-1:0] value,
-                             input logic [AXIL_DATA_W-1:0] mask, input longint limit,
-                             input int line);
+  // Reads a register until the masked value matches, for at most limit cycles
+  task automatic wait_register(
+      input logic [AXIL_ADDR_W-1:0] addr, input logic [AXIL_DATA_W-1:0] value,
+      input logic [AXIL_DATA_W-1:0] mask, input longint limit, input int line);
     logic [AXIL_DATA_W-1:0] data;
     logic [1:0] resp;
     bit done;
     longint first;
     first = tb_pkg::cycle;
     while (!cut()) begin
-      axil_read(REG_STATUS, data, resp, done);
+      axil_read(addr, data, resp, done);
       if (!done) return;
-      if (resp == RESP_OKAY && (data & mask) == value) begin
+      if (resp == RESP_OKAY && (data & mask) == (value & mask)) begin
         tb_pkg::check(1, "");
         return;
       end
       if (tb_pkg::cycle - first > limit) begin
         tb_pkg::fail($sformatf(
-                     "segment %0d command %0d: STATUS %08h after %0d cycles, expected %08h mask %08h",
+                     "segment %0d command %0d: register %03h is %08h after %0d cycles, expected %08h mask %08h",
                      segment,
                      line,
+                     addr,
                      data,
                      tb_pkg::cycle - first,
                      value,
@@ -257,6 +258,7 @@ module tb_window_host
     case (command)
       "write", "write_err", "read_min": return 2;
       "read", "wait_status": return 3;
+      "wait_reg": return 4;
       "read_err", "read_drained", "idle", "wait_rounds", "irq": return 1;
       "wait_syn", "wait_commit": return 2;
       "wait_done": return 0;
@@ -291,8 +293,14 @@ module tb_window_host
                       tokens[2])), line);
       end
       "wait_status": begin
-        wait_status(AXIL_DATA_W'(tb_pkg::hex_value(tokens[1])), AXIL_DATA_W'(tb_pkg::hex_value(
-                    tokens[2])), longint'(tb_pkg::dec_value(tokens[3])), line);
+        wait_register(REG_STATUS, AXIL_DATA_W'(tb_pkg::hex_value(tokens[1])),
+                      AXIL_DATA_W'(tb_pkg::hex_value(tokens[2])), longint'(tb_pkg::dec_value(
+                      tokens[3])), line);
+      end
+      "wait_reg": begin
+        wait_register(AXIL_ADDR_W'(tb_pkg::hex_value(tokens[1])), AXIL_DATA_W'(tb_pkg::hex_value(
+                      tokens[2])), AXIL_DATA_W'(tb_pkg::hex_value(tokens[3])),
+                      longint'(tb_pkg::dec_value(tokens[4])), line);
       end
       "idle": begin
         repeat (tb_pkg::dec_value(
@@ -380,6 +388,7 @@ module tb_window_host
           run_command(tokens, n + 1);
         end
       end
+      if (!cut()) tb_window_pkg::host_finished = s;
     end
     tb_window_pkg::host_done = 1;
   end

@@ -225,7 +225,7 @@ package tb_window_pkg;
         item.flush_delay = number(text.lines[n][2]);
         item.point = text.lines[n][3];
         case (item.point)
-          "none": want = 0;
+          "none", "host_done": want = 0;
           "after": want = 1;
           "round", "synplus": want = 2;
           "syn", "cor", "commit": want = 3;
@@ -395,6 +395,7 @@ package tb_window_pkg;
   // verilator lint_off PROCASSINIT
   case_data tc;
   bit host_done = 0;
+  int host_finished = -1;
 
   // Progress of the current segment. A segment starts with every reset, the power-on reset
   // included, so the segment number is the number of resets made since power-on.

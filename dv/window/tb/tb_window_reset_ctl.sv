@@ -46,6 +46,7 @@ module tb_window_reset_ctl
           tb_window_pkg::in_flight[0].index == item.arguments[1] &&
           tb_window_pkg::commit_beat == item.arguments[2];
       "after": return tb_pkg::cycle >= tb_pkg::first_cycle + longint'(item.arguments[0]);
+      "host_done": return tb_window_pkg::host_finished == segment;
       default: return 0;
     endcase
   endfunction

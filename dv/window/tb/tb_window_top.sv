@@ -164,7 +164,11 @@ module tb_window_top;
   tb_window_cor_mon u_cor_mon (
       .clk(clk),
       .rst_n(rst_n),
-      .syn_last_accepted(1'b0),
+      .m_syn_tvalid(m_syn_tvalid),
+      .m_syn_tready(m_syn_tready),
+      .m_syn_tdata(m_syn_tdata),
+      .m_syn_tlast(m_syn_tlast),
+      .m_syn_tuser(m_syn_tuser),
       .s_cor_tvalid(s_cor_tvalid),
       .s_cor_tready(s_cor_tready),
       .s_cor_tdata(s_cor_tdata),
