@@ -1,11 +1,20 @@
-# Mutant runs: every row of dv/mutants/table.tsv, or the rows marked for CI
+# Mutant runs: every row of dv/mutants/table.tsv, or the rows marked for CI, and in both targets
+# the rows of dv/mutants/window_table.tsv marked for CI
 
 MUTANT_JOBS ?= $(shell nproc)
+WINDOW_MUTANTS := dv/mutants/window_table.tsv
 
 .PHONY: mutants mutants-ci
 
+# Both tables run even when the first one fails, so that CI reports every row
 mutants:
-	python3 dv/mutants/run.py -j $(MUTANT_JOBS)
+	status=0; \
+	python3 dv/mutants/run.py -j $(MUTANT_JOBS) || status=1; \
+	python3 dv/mutants/run.py --table $(WINDOW_MUTANTS) --ci -j $(MUTANT_JOBS) || status=1; \
+	exit $$status
 
 mutants-ci:
-	python3 dv/mutants/run.py --ci -j $(MUTANT_JOBS)
+	status=0; \
+	python3 dv/mutants/run.py --ci -j $(MUTANT_JOBS) || status=1; \
+	python3 dv/mutants/run.py --table $(WINDOW_MUTANTS) --ci -j $(MUTANT_JOBS) || status=1; \
+	exit $$status

@@ -4,6 +4,8 @@
 import argparse
 import concurrent.futures
 import csv
+import importlib
+import json
 import os
 import re
 import shutil
@@ -21,6 +23,8 @@ EQUIV_TIMEOUT = 600
 EQUIV_MARK = "// mutant line"
 OUT = ROOT / "build" / "mutants"
 CASE_BUILD = "default"
+WINDOW_CASES = ROOT / "dv" / "window" / "tests" / "cases"
+WINDOW_BUILD = "default"
 MAX_WAIVED = 2
 OPTIMIZE = False
 
@@ -59,12 +63,24 @@ def read_table(path):
 
 
 def test_kind(test):
-    """Returns ("unit", name) or ("case", name) for a test column."""
+    """Returns ("unit", name), ("case", name) or ("window", name) for a test column."""
     if test.startswith("dv/unit/"):
         return "unit", test.split("/")[-1]
     if test.startswith("dv/tests/cases/"):
         return "case", test.split("/")[-1]
+    if test.startswith("dv/window/tests/cases/"):
+        return "window", test.split("/")[-1]
     raise ValueError(f"unknown test {test}")
+
+
+def build_key(kind, name):
+    """Every top-level case shares one reference build, and so does every window case."""
+    return {"case": "top", "window": "window"}.get(kind, name)
+
+
+def window_runner():
+    # Imported only for window rows, so the decoder's rows never depend on the window runner
+    return importlib.import_module("window.run_tests")
 
 
 def prepare_copy(folder):
@@ -130,15 +146,27 @@ def apply_mutant_dry(row):
 
 
 def build_command(kind, name, obj, jobs):
-    command = run_tests.VERILATOR + ([] if OPTIMIZE else QUICK_COMPILE) + [
+    verilator = window_runner().VERILATOR if kind == "window" else run_tests.VERILATOR
+    command = verilator + ([] if OPTIMIZE else QUICK_COMPILE) + [
         "--build-jobs", str(jobs), "-Mdir", str(obj)]
     if kind == "unit":
         bind = obj.parent / "watchdog_bind.sv"
         bind.write_text(f"bind tb_{name} cbp_mutant_watchdog watchdog ();\n")
         return command + ["--top-module", f"tb_{name}", "-f", f"dv/unit/{name}/files.f",
                           str(WATCHDOG), str(bind)]
+    if kind == "window":
+        spec = window_runner().BUILDS[WINDOW_BUILD]
+        return command + ["--top-module", spec["top"]] + spec["defines"] + spec["files"]
     return command + ["--top-module", "tb_top"] + run_tests.BUILD_PARAMS[CASE_BUILD] + [
         "-f", "rtl/cbp.f", "-f", "rtl/cbp_chk.f", "-f", "dv/tb/files.f"]
+
+
+def top_of(kind, name):
+    if kind == "unit":
+        return f"tb_{name}"
+    if kind == "window":
+        return window_runner().BUILDS[WINDOW_BUILD]["top"]
+    return "tb_top"
 
 
 def compile_cache():
@@ -155,7 +183,7 @@ def build(folder, kind, name, jobs):
     """Builds the test against the RTL copy in folder. Returns (binary, error text)."""
     obj = folder / "obj"
     obj.mkdir(parents=True, exist_ok=True)
-    top = f"tb_{name}" if kind == "unit" else "tb_top"
+    top = top_of(kind, name)
     code, output = run_tests.run(build_command(kind, name, obj, jobs), folder / "build.log",
                                  BUILD_TIMEOUT, cwd=folder)
     if code == -1:
@@ -171,7 +199,7 @@ def run_test(binary, folder, kind, name, watchdog, mutated):
         command = [str(binary), "+verilator+rand+reset+2", "+verilator+seed+1",
                    f"+watchdog={watchdog}"]
     else:
-        case = OUT / "cases" / CASE_BUILD / name
+        case = OUT / "cases" / ("window" if kind == "window" else CASE_BUILD) / name
         command = [str(binary), f"+case={case}", "+verilator+rand+reset+2",
                    f"+verilator+seed+{run_tests.settings_seed(case)}"]
         if mutated:
@@ -195,7 +223,7 @@ def run_test(binary, folder, kind, name, watchdog, mutated):
 
 def reference_build(key, jobs):
     """Builds the unmutated RTL for one unit testbench or for the top-level testbench."""
-    kind, name = ("case", "top") if key == "top" else ("unit", key)
+    kind, name = {"top": ("case", "top"), "window": ("window", "window")}.get(key, ("unit", key))
     folder = OUT / "reference" / key
     prepare_copy(folder)
     binary, error = build(folder, kind, name, jobs)
@@ -208,7 +236,7 @@ def reference_run(test, built, generated):
     binary, error = built.result()
     if binary is None:
         return error, 0
-    if kind == "case":
+    if kind in ("case", "window"):
         error = generated.result()
         if error:
             return error, 0
@@ -284,6 +312,18 @@ def prove_equivalent(row):
     return False, f"eqy did not prove equivalence: exit {code}"
 
 
+def write_window_case(name):
+    """Turns the committed JSON case into the text files that the window testbench reads."""
+    folder = OUT / "cases" / "window" / name
+    try:
+        case = json.loads((WINDOW_CASES / f"{name}.json").read_text())
+        case.setdefault("name", name)
+        window_runner().write_case(case, folder)
+    except (OSError, ValueError, KeyError, TypeError, IndexError, ImportError) as error:
+        return f"window case {name} not written: {error!r}"
+    return ""
+
+
 def generate_case(name):
     """Writes the case into a fresh folder and then swaps it in, so that a concurrent run never
     sees a half-written case."""
@@ -331,9 +371,16 @@ def main():
                         help="run only the eqy proofs of the selected rows that have one")
     parser.add_argument("--optimize", action="store_true",
                         help="compile the C++ with the optimization of make test")
+    parser.add_argument("--out", type=Path,
+                        help="output folder (build/mutants for table.tsv, build/mutants/<table "
+                             "name> for another table)")
     args = parser.parse_args()
-    global OPTIMIZE  # pylint: disable=global-statement
+    global OPTIMIZE, OUT  # pylint: disable=global-statement
     OPTIMIZE = args.optimize
+    if args.out:
+        OUT = args.out.resolve()
+    elif args.table.resolve() != TABLE:
+        OUT = OUT / args.table.stem
 
     rows = read_table(args.table)
     missing = [column for column in ("waiver", "open", "in_ci") if column not in rows[0]]
@@ -343,6 +390,14 @@ def main():
     if len(waived) > MAX_WAIVED:
         sys.exit(f"{len(waived)} waived rows ({', '.join(waived)}), at most {MAX_WAIVED} allowed")
     chosen = select(rows, args)
+    # With --ci, a row kept out of CI with its reason in the open column is reported as skipped
+    every = select(rows, argparse.Namespace(ids=args.ids, unit=args.unit, ci=False))
+    held = [row for row in every if args.ci and row["in_ci"] != "yes" and row["open"]]
+    for row in held:
+        print(f"NOT IN CI {row['id']}: {row['open']}")
+    if not chosen and held:
+        print(f"0 passed, 0 failed, {len(held)} skipped")
+        return 0
     if not chosen:
         print("no mutant selected")
         print("0 passed, 1 failed")
@@ -380,21 +435,23 @@ def main():
 
     tests = sorted({row["test"] for row in chosen})
     cases = sorted({test_kind(test)[1] for test in tests if test_kind(test)[0] == "case"})
-    reference_builds = len({"top" if test_kind(test)[0] == "case" else test for test in tests})
+    window_cases = sorted({test_kind(test)[1] for test in tests if test_kind(test)[0] == "window"})
+    reference_builds = len({build_key(*test_kind(test)) for test in tests})
     build_jobs = max(1, args.jobs // min(args.jobs, len(chosen) + reference_builds))
 
     # The reference runs spend most of their time waiting for the reference builds, so they get
     # their own threads and never hold a build slot idle
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=len(tests)) as waiting:
-        keys = sorted({"top" if kind == "case" else name
+        keys = sorted({build_key(kind, name)
                        for kind, name in (test_kind(test) for test in tests)})
         built = {key: pool.submit(reference_build, key, build_jobs) for key in keys}
         generated = {name: pool.submit(generate_case, name) for name in cases}
+        generated.update({name: pool.submit(write_window_case, name) for name in window_cases})
         references = {}
         for test in tests:
             kind, name = test_kind(test)
-            key = "top" if kind == "case" else name
+            key = build_key(kind, name)
             references[test] = waiting.submit(reference_run, test, built[key],
                                               generated.get(name))
         futures = [pool.submit(mutant, row, references[row["test"]], build_jobs) for row in chosen]
@@ -417,6 +474,7 @@ def main():
     passed = sum(outcome.killed for outcome in outcomes)
     skipped = sum(outcome.status in ("waived", "equivalent", "open") for outcome in outcomes)
     failed = len(outcomes) - passed - skipped
+    skipped += len(held)
     for outcome in outcomes:
         if outcome.status == "open":
             print(f"OPEN {outcome.row['id']}: {outcome.row['open']}")
