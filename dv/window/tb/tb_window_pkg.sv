@@ -227,8 +227,8 @@ package tb_window_pkg;
         case (item.point)
           "none", "host_done": want = 0;
           "after": want = 1;
-          "round", "synplus": want = 2;
-          "syn", "cor", "commit": want = 3;
+          "round": want = 2;
+          "syn", "synplus", "cor", "commit": want = 3;
           default: begin
             tb_pkg::fail($sformatf("segments.txt: line %0d: unknown point %s", n + 1, item.point));
             ok   = 0;
