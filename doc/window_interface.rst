@@ -356,8 +356,9 @@ the block is idle and no round is in the ring. Otherwise the write is ignored, g
 sets ``ERROR.WRITE_REFUSED``. The block is idle when no window packet or flush packet is being
 sent, no window is in flight, no correction is being stored or applied and no commit packet waits
 or is being sent.
-A round whose first beat has been accepted and whose rows are not all in the ring yet counts as
-a round in the ring here. A refused write sets the flag whatever its byte strobes.
+The block is not idle after reset until the flush packet has been sent (see Reset), and a
+correction that is drained does not make it busy. A round whose first beat has been accepted and
+whose rows are not all in the ring yet counts as a round in the ring here. A refused write sets the flag whatever its byte strobes.
 
 .. list-table::
    :header-rows: 1

@@ -167,7 +167,26 @@ module cbp_window_csr
   logic geometry_write;
   logic write_refused;
 
-  assign idle = !cfg.sending && (cfg.in_flight == '0) && !cfg.commit_busy && !cfg.egress_busy;
+  // The flush packet does not start in the first cycle after reset, so the block is not idle
+  // until the first packet has gone. No window is in flight during the drain, so a correction
+  // received then is only drained and does not make the block busy.
+  logic flush_pending;
+  logic sending_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_pending <= 1'b1;
+      sending_q <= 1'b0;
+    end else begin
+      sending_q <= cfg.sending;
+      if (sending_q && !cfg.sending) begin
+        flush_pending <= 1'b0;
+      end
+    end
+  end
+
+  assign idle = !flush_pending && !cfg.sending && (cfg.in_flight == '0)
+      && (cfg.draining || !cfg.commit_busy) && !cfg.egress_busy;
   assign enabled = enable_state == EN_ON;
   assign checking = (enable_state != EN_OFF) && (enable_state != EN_ON);
   assign geometry_open = (enable_state == EN_OFF) && idle && (cfg.rounds == '0)

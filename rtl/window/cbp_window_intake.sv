@@ -56,7 +56,8 @@ module cbp_window_intake
     end
   end
 
-  // Admission of a first beat
+  // Admission of a first beat. At a round boundary tready follows tuser[FIRST] in the same cycle,
+  // because a FIRST round must not join the open experiment, so this is a port-to-port path.
   logic admit_ok;
   logic closing;
   logic beat;
