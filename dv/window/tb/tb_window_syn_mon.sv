@@ -84,11 +84,9 @@ module tb_window_syn_mon
     next_seq = (seq + 1) & tb_window_pkg::SEQ_MASK;
     if (!tb_window_pkg::tc.windows.exists(key)) begin
       tb_pkg::fail($sformatf(
-                   "cycle %0d: unexpected %s window %0d of segment %0d (seq %04h, slot %0d)",
+                   "cycle %0d: unexpected %s window %0d of segment %0d (seq %04h, slot %0d, no expected packet of either type has that slot)",
                    tb_pkg::cycle,
-                   tb_window_pkg::type_name(
-                       kind
-                   ),
+                   tb_window_pkg::type_name(kind),
                    index,
                    tb_window_pkg::epoch(),
                    seq,
