@@ -263,6 +263,6 @@ module cbp_window_commit_store
   assign ev_timeout = timeout_fire;
   assign ev_rejected = store_end & well_formed & cor_rejected_q;
   assign ev_malformed = store_end & ~well_formed;
-  assign busy = cor_valid_q | open_q;
+  assign busy = open_q & open_take_q;
 
 endmodule
