@@ -236,7 +236,7 @@ module cbp_window_commit_walk
   assign update_data = boundary_q[boundary_index_q];
 
   // Commit packet
-  assign packet_valid = (step_q == STEP_HANDOFF);
+  assign packet_valid = rst_n & (step_q == STEP_HANDOFF);
   assign packet_frame = frame_q;
 
   always_comb begin
