@@ -48,7 +48,7 @@ lint-window:
 	slang -Werror $(WINDOW_FILES) --top cbp_window_top
 
 # COVERAGE=1 runs the suite from the instrumented build, so make coverage can report on it
-test:
+test: test-window
 	python3 dv/run_tests.py --builds "$(BUILDS)" -j $(JOBS) $(if $(filter 1,$(COVERAGE)),--coverage)
 
 elab: $(addprefix elab-,$(BUILDS)) elab-window
@@ -74,3 +74,4 @@ include dv/mutants/mutants.mk
 include dv/formal/formal.mk
 include dv/cov/coverage.mk
 include dv/gate/gate.mk
+include dv/window/window.mk
