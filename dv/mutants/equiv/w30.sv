@@ -1,8 +1,7 @@
 // Readiness of the window emitter, around the line of row w30.
 // The emitter's phase resets to PHASE_FLUSH, which is all the proof keeps of its state machine,
 // so the next phase is a free input here. The terms of eligible that do not involve quiet_q are
-// folded into one free input per type. Both registers start from their reset values, because
-// the gold and gate copies would otherwise start from unrelated states before any reset.
+// folded into one free input per type.
 module w30 (
     input  logic       clk,
     input  logic       rst_n,
@@ -21,8 +20,8 @@ module w30 (
     PHASE_RUN
   } phase_e;
 
-  phase_e phase_q = PHASE_FLUSH;
-  logic [TYPES-1:0] quiet_q = '0;
+  phase_e phase_q;
+  logic [TYPES-1:0] quiet_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
