@@ -574,8 +574,12 @@ def case_registers():
     out_of_range["z"][-1] = Entry(out_of_range["z"][-1].source, out_of_range["z"][-1].round, 0, KIND_BOUNDARY, 2)
     shift_out = {"x": list(geom.tables["x"]), "z": list(geom.tables["z"])}
     shift_out["x"][0] = Entry(0, 0, 7, KIND_FRAME, 0)
+    # C = W on tables of frame entries only, which the C rule alone refuses
+    frame_only = {t: [e for e in geom.tables[t] if e.kind == KIND_FRAME] for t in TYPES}
+    c_equal_w = variant(c=geom.w, tables=frame_only)
+    assert c_equal_w.problems() == ["C"]
     bads = [variant(c=4), variant(w=7), variant(w=1, c=1), variant(z=0), variant(rb={"x": 0, "z": 0}),
-            variant(rb={"x": 7, "z": 2}), variant(tables=out_of_range), variant(tables=shift_out)]
+            variant(rb={"x": 7, "z": 2}), variant(tables=out_of_range), variant(tables=shift_out), c_equal_w]
     long_len = geom.table_len_word() & ~0x7F | 100
 
     def host(front):
