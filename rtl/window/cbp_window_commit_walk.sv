@@ -3,7 +3,7 @@
 // per cycle: table read, buffer read of the source column, rotation, and XOR into one of the 12
 // boundary or 24 frame accumulators. Once the pipeline is empty the boundary rows of window
 // rounds C to R - 1 are XORed into the ring one per cycle, and the frame accumulators go to the
-// egress as the commit packet. The accumulators clear in the cycle the egress takes the packet.
+// egress as the commit packet.
 module cbp_window_commit_walk
   import cbp_window_pkg::*;
 (
@@ -93,6 +93,7 @@ module cbp_window_commit_walk
   logic                                        entry_used;
   logic                                        pipeline_empty;
   logic                                        update_last;
+  logic                                        capture;
   logic               [       BEAT_W-1:0]      add_boundary;
   logic               [        LANES-1:0][0:0] rotated;
 
@@ -102,6 +103,7 @@ module cbp_window_commit_walk
   assign update_last = (update_round_q + 1'b1 == window_q.real_rounds) &
       (update_row_q + 1'b1 == type_rb);
   assign done = (step_q == STEP_HANDOFF) & packet_ready;
+  assign capture = (step_q == STEP_IDLE) & head_ready;
 
   // Sequencer
   always_ff @(posedge clk) begin
@@ -212,11 +214,12 @@ module cbp_window_commit_walk
     end
   end
 
-  // Accumulate, and clear at the hand-off
+  // Accumulate, and clear when the next window is taken. Clearing at the hand-off instead would
+  // hang 2,304 flops on the egress ready, which follows m_commit_tready in the same cycle.
   assign add_boundary = add_target_q[BEAT_W-1:0];
 
   always_ff @(posedge clk) begin
-    if (!rst_n || done) begin
+    if (!rst_n || capture) begin
       boundary_q <= '0;
       frame_q <= '0;
     end else if (add_valid_q) begin
