@@ -381,7 +381,9 @@ def case_rate(c, name):
     base = wcode.commit_table()
     geom = Geometry(w=12, c=c, rb={"x": 1, "z": 1}, z=z, timeout=2048)
     geom.tables = {t: base + random_table(rng, geom, 1, TABLE_MAX - len(base)) for t in TYPES}
-    count = 48
+    # At C = 1 the backlog grows by about one round per step, so it takes about 20 steps to fill the
+    # 32-round ring and the run must be long enough to get there
+    count = 48 if c >= 3 else 96
     tusers = experiment_tusers([count])
     rounds = random_rounds(rng, geom, count, density=0.02, tuser=tusers)
     gaps = [575 - 2] * count
