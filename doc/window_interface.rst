@@ -539,8 +539,8 @@ of either type ends within
 cycles of the end of the step before it, and the front end admits one round every
 ``ceil(T_STEP / C)`` cycles without stalling ``s_rnd``, provided ``W + C ≤ CAP``. At the default
 ``BUDGET`` of 1,150, 96-entry tables and ``W · RB = 12``, ``T_STEP`` is 1,462 cycles, so
-``C ≥ 3`` keeps up with one round every 575 cycles. With a smaller ``C`` the backlog grows by
-about one round per step until the ring is full, and from then on ``s_rnd`` stalls.
+``C ≥ 3`` keeps up with one round every 575 cycles. With a smaller ``C`` the backlog grows at
+every step until the ring is full, and from then on ``s_rnd`` stalls.
 
 Reset
 -----
