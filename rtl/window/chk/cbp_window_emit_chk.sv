@@ -78,8 +78,9 @@ module cbp_window_emit_chk
       (flight_window.final_commit ? (flight_window.commit_rounds == flight_window.real_rounds) :
                                     (flight_window.commit_rounds == geom.c));
 
-  // Drain after the flush packet, which ends once and does not come back
-  assign drain_expected = !drain_over_q && !(flush_sent_q && drain_elapsed_q > ELAPSED_W'(timeout));
+  // Drain after the flush packet. It ends in the cycle after the one whose age reaches TIMEOUT,
+  // and it does not come back if TIMEOUT is raised later.
+  assign drain_expected = !drain_over_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -109,7 +110,7 @@ module cbp_window_emit_chk
       end else if (flush_sent_q && !(&drain_elapsed_q)) begin
         drain_elapsed_q <= drain_elapsed_q + 1'b1;
       end
-      if (!drain_expected) begin
+      if (flush_sent_q && drain_elapsed_q >= ELAPSED_W'(timeout)) begin
         drain_over_q <= 1'b1;
       end
       if (flight_push) begin
