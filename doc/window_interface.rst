@@ -209,7 +209,14 @@ real rounds of the window. The packet has 12 beats. Beat ``w · RB + j`` carries
 The emitter sends one packet at a time, the first ready type first and X when both become ready
 in the same cycle. A packet that has started is always finished, even if the block is disabled
 meanwhile. Every packet takes the next sequence number, modulo 2^16. ``CNT_WINDOWS`` counts
-window packets at their last beat.
+window packets at their last beat. ``NEXT_SEQ`` moves on when a window is chosen, a few cycles
+before its first beat, so while a window packet is being sent it already reads the number after
+that packet's.
+
+``BASE_X`` and ``BASE_Z`` read ``b`` less the first round of the experiment. After the final
+commit of an experiment they read one past its final round until the first beat of the next
+experiment's first round. The base round of a type with ``RB = 0`` follows the admitted rounds,
+so its register reads the number of rounds admitted in the experiment.
 
 The commit of a window covers ``K`` rounds, ``K = min(C, F − b + 1)`` when the final round is
 known and ``K = C`` otherwise. Its commit is final when ``b + K − 1 = F``.
@@ -240,7 +247,9 @@ Each window in flight has a timer that starts at its last syndrome beat. If no c
 been taken for the oldest window in flight that has none within ``TIMEOUT`` cycles of that beat,
 the window is committed as lost (``ERROR.TIMEOUT``, ``CNT_TIMEOUT``). A correction whose first beat is
 accepted exactly ``TIMEOUT`` cycles after the last syndrome beat is still taken. A correction
-that arrives after its window was lost matches no window and is drained.
+that arrives after its window was lost matches no window and is drained. The timers and the
+post-reset drain compare with ``TIMEOUT`` as it reads in each cycle, so a write to it also applies
+to the windows already in flight and to a drain under way.
 
 Commit tables
 -------------
