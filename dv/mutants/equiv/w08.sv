@@ -76,6 +76,6 @@ module w08 (
   end
 
   assign m_syn_tvalid = rst_n & (count_q != '0);
-  assign m_syn_tdata = queue_q[0].data;
-  assign m_syn_tlast = queue_q[0].last;
+  assign m_syn_tdata  = queue_q[0].data;
+  assign m_syn_tlast  = queue_q[0].last;
 endmodule
