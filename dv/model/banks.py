@@ -93,7 +93,9 @@ class SwapSystem(cm.System):
       "packet", like swap_with; the flags are left to the final reads;
     * load: an image offered from cycle "at", or right after the previous command;
     * load_swap: an image with a CONTROL.SWAP write aligned to its beat "beat";
-    * status_at: a STATUS read started in cycle "at".
+    * status_at: a STATUS read started in cycle "at";
+    * status_near: a STATUS read whose address handshake is in cycle "offset" after the last
+      beat ("point" a) or the decode start (d0) of packet "packet", read exactly.
 
     park_delay is the number of cycles between a parked beat's due cycle and the write
     response, which the design's register port decides; the case writer runs both ends.
@@ -132,6 +134,16 @@ class SwapSystem(cm.System):
             a, beats = packet_arrivals[k]
             w = a - (beats - 1 - event["beat"])
             return (w, w)
+        if kind == "status_near":
+            k = event["packet"]
+            if k >= len(self.packet_times):
+                return None
+            a, d0, _ = self.packet_times[k]
+            t = {"a": a, "d0": d0}[event["point"]] + event["offset"]
+            if t < self.host_free[1]:
+                raise ValueError(f"STATUS read in cycle {t} comes before the host is free "
+                                 f"({self.host_free[1]})")
+            return (t, t)
         at = event.get("at")
         if at is None:
             return self.host_free
@@ -172,6 +184,12 @@ class SwapSystem(cm.System):
         elif kind == "status_at":
             event["window"] = (when[0], when[1] + self.write_span)
             self.host_free = (when[0] + 2, when[1] + self.write_span + 1)
+        elif kind == "status_near":
+            # the address is taken in the cycle the host offers it, and its data one cycle later
+            event["window"] = when
+            event["margin"] = 0
+            self.origin = 0
+            self.host_free = (when[0] + 2, when[1] + 2)
         else:
             raise ValueError(f"unknown event {kind}")
 
@@ -397,26 +415,34 @@ class SwapSystem(cm.System):
 
     def status_read(self, window, margin=2):
         """(value, mask) of a STATUS read whose sample falls in window; a bit that may
-        change near the window is left out of the mask."""
+        change near the window is left out of the mask. With margin 0 the read is exact, and
+        only BUSY keeps one cycle of doubt at its edges, whose cycle the specification does
+        not give."""
         lo, hi = window[0] - margin, window[1] + margin
         bits = {}
 
-        def level(bit, intervals):
-            inside = [first <= lo and hi <= last for first, last in intervals]
-            outside = [hi < first or last < lo for first, last in intervals]
-            if any(inside):
+        def level(bit, spans):
+            # each span is (earliest first, latest first, earliest last, latest last) cycle
+            if any(late_first <= lo and hi <= early_last for _, late_first, early_last, _ in spans):
                 bits[bit] = 1
-            elif all(outside):
+            elif all(hi < early_first or late_last < lo for early_first, _, _, late_last in spans):
                 bits[bit] = 0
 
         if all(hi < first or lo > last + 1 for first, last, _ in self.swap_timeline):
             bits[0] = self.active_at(hi)
-        level(1, [(load.first[0], load.final[1]) for load in self.loads])
-        level(3, [(d0, h) for _, d0, h in self.packet_times])
-        level(4, [(a + 1, d0) for a, d0, _ in self.packet_times if d0 > a + 1])
+        level(1, [(load.first[0], load.first[1], load.final[0], load.final[1])
+                  for load in self.loads])
+        level(3, [(d0, d0 + 1, h - 1, h + 1) for _, d0, h in self.packet_times])
+        # the ingress holds a syndrome from the cycle after its last beat to its decode start,
+        # also when the decode starts in that first cycle
+        level(4, [(a + 1, a + 1, d0, d0) for a, d0, _ in self.packet_times])
         if 0 in bits:
             inactive = 1 - bits[0]
-            level(2, [(a + 1, h) for b, a, h in self.refs if b == inactive])
+            level(2, [(a + 1, a + 1, h, h) for b, a, h in self.refs if b == inactive])
         value = sum(v << b for b, v in bits.items())
         mask = sum(1 << b for b in bits)
         return value, mask
+
+    def status_of(self, event):
+        """Expected STATUS of a status_at or status_near read."""
+        return self.status_read(event["window"], event.get("margin", 2))

@@ -21,7 +21,6 @@ GAPS = [0, 0, 0, 1, 2, 5, 20, 60, 200, 500, 900]
 
 CONTROL_SWAP = 1
 CONTROL_CLEAR = 2
-STATUS_QUEUED = 4
 ERROR_BITS = ["swap_refused", "table", "tag", "seq_gap", "late", "export_skip"]
 ALL_ERRORS = (1 << len(ERROR_BITS)) - 1
 
@@ -48,20 +47,6 @@ def layout_of(code_name, slot, layout, seed):
     return code, (colmap, tables.greedy_ordering(code, colmap))
 
 
-class HandoffLog(list):
-    """Packet times that also end each bank reference at its handoff. The swap model ends the
-    reference of an all-zero or rejected syndrome at d0 + 1, but it lasts until the correction
-    is handed over, which comes later while the egress is busy."""
-
-    def __init__(self, system):
-        super().__init__()
-        self.system = system
-
-    def append(self, times):
-        super().append(times)
-        self.system.refs[-1][2] = times[2]
-
-
 class SoakSystem(banks.SwapSystem):
     """Swap system whose host also writes settings at fixed traffic cycles, and whose loads
     take the table that fits the bank they land in."""
@@ -79,23 +64,6 @@ class SoakSystem(banks.SwapSystem):
                 current = copy.copy(current)
         self.make_table = make_table
         self.drain = cm.drain_bounds(post_ready)
-        self.packet_times = HandoffLog(self)
-
-    def status_read(self, window, margin=2):
-        """STATUS as the swap model reads it, but with QUEUED set in the decode start cycle of
-        every syndrome. The ingress still holds a syndrome in its cycle d0, also when d0 is
-        a + 1, and the swap model leaves that cycle out for a syndrome that never waited."""
-        value, mask = super().status_read(window, margin)
-        lo, hi = window[0] - margin, window[1] + margin
-        queued = [(a + 1, d0) for a, d0, _ in self.packet_times]
-        value &= ~(1 << STATUS_QUEUED)
-        mask &= ~(1 << STATUS_QUEUED)
-        if any(first <= lo and hi <= last for first, last in queued):
-            value |= 1 << STATUS_QUEUED
-            mask |= 1 << STATUS_QUEUED
-        elif all(hi < first or last < lo for first, last in queued):
-            mask |= 1 << STATUS_QUEUED
-        return value, mask
 
     def arrival_of(self, k, pkt, present, tready_from):
         # the host writes as soon as the beat is parked, so a first beat that would also wait
@@ -438,7 +406,7 @@ class Soak:
                     self.errors["table"] = True
                     self.stats["bad_loads"] += 1
             elif kind == "status_at":
-                value, mask = sim.status_read(event["window"])
+                value, mask = sim.status_of(event)
                 host.read("STATUS", value, mask)
             elif kind == "write":
                 for key, value in event["settings"].items():

@@ -129,16 +129,41 @@ class Writer:
     # traffic
 
     def draw(self, items):
+        """Packets of the items, and the offset from the previous handoff at which each packet
+        whose item gives after_handoff must have its last beat accepted."""
         packets = []
+        targets = {}
         for item in items:
             name = item.get("table")
             table = self.images[name][0] if name else self.state.tables.get(
                 (self.state.active, item.get("slot", 0)))
             drawn, notes, self.seq = cases.draw_packets([item], self.seq, {item.get("slot", 0): table},
                                                         self.settings, self.relay, self.rng)
+            if "after_handoff" in item:
+                targets.update({len(packets) + n: item["after_handoff"] for n in range(len(drawn))})
             packets += drawn
             self.notes += notes
-        return packets
+        return packets, targets
+
+    def fit_gaps(self, packets, targets, events):
+        """Moves the gap of every targeted packet until its last beat lands at its offset from
+        the previous handoff. The handoff can shift with the queued arrival through the
+        deadline rule, so the runs repeat until nothing moves."""
+        for _ in range(4 * len(targets) + 4):
+            _, outcomes = self.simulate(packets, events, 1)
+            for k in sorted(targets):
+                if k == 0:
+                    raise ValueError("after_handoff needs a packet before it")
+                want = outcomes[k - 1].handoff + targets[k]
+                if outcomes[k].arrival != want:
+                    packets[k].gap += want - outcomes[k].arrival
+                    if packets[k].gap < 0:
+                        raise ValueError(f"packet {k} cannot end {targets[k]} cycles after "
+                                         f"the handoff of packet {k - 1}")
+                    break
+            else:
+                return
+        raise ValueError("no gaps put every targeted packet at its handoff offset")
 
     def events_of(self, spec):
         events = []
@@ -165,6 +190,10 @@ class Writer:
                                "image": self.images[name]})
             elif "status_at" in item:
                 events.append({"kind": "status_at", "at": item["status_at"]})
+            elif "status_near" in item:
+                packet, point, offset = item["status_near"]
+                events.append({"kind": "status_near", "packet": packet, "point": point,
+                               "offset": offset})
             else:
                 raise ValueError(f"unknown event {item}")
         return events
@@ -181,13 +210,15 @@ class Writer:
         # the testbench checks CYCLES and LATE against its own measured age
         outs = [(o.seq, o.status & ~cm.TIMING_MASK, tuple(o.columns), tuple(o.export or ()),
                  o.bank) for o in outcomes]
-        events = [(e["kind"], e.get("first"), e.get("window") and sim.status_read(e["window"]))
+        events = [(e["kind"], e.get("first"), e.get("window") and sim.status_of(e))
                   for e in sim.events]
         return outs, events, sim.swaps and [ok for _, _, ok in sim.swaps], sim.state.refused
 
     def step_traffic(self, spec):
-        packets = self.draw(spec["syndromes"])
+        packets, targets = self.draw(spec["syndromes"])
         events = self.events_of(spec.get("events", []))
+        if targets:
+            self.fit_gaps(packets, targets, events)
         timed = any(e["kind"] in ("swap_with", "clear_with", "load_swap") for e in events)
         runs = [self.simulate(packets, events, delay)
                 for delay in ([1, cases.WRITE_SPAN] if timed else [1])]
@@ -225,8 +256,12 @@ class Writer:
             elif kind == "load_held_swap":
                 self.host.cmd(f"load_with_write {event['name']}.txt {control}")
             elif kind == "status_at":
-                value, mask = sim.status_read(event["window"])
+                value, mask = sim.status_of(event)
                 self.host.read("STATUS", value, mask)
+            elif kind == "status_near":
+                value, mask = sim.status_of(event)
+                self.host.cmd(f"read_at {event['window'][0]} {cases.REG['STATUS']:02x} "
+                              f"{value:x} {mask:x}")
         self.host.cmd("wait_done")
         self.swap_error |= sim.state.refused > self.state.refused
         self.state = sim.state

@@ -7,7 +7,7 @@ import pytest
 
 from . import banks
 from . import cbp_model as cm
-from . import codes, tables
+from . import codes, swap_cases, tables
 
 
 def small(prior, slot=0):
@@ -107,3 +107,93 @@ def test_held_image_goes_to_bank_inactive_at_first_beat(two_banks):
     assert sim.state.active == 1
     assert sim.state.tables[(0, 0)] is image[0] and sim.state.tables[(1, 0)] is first
     assert sim.state.load_result == 1 << 8
+
+
+STATUS_BUSY = 1 << 3
+STATUS_QUEUED = 1 << 4
+
+
+def status_at(sim, cycle):
+    return sim.status_read((cycle, cycle), margin=0)
+
+
+def test_queued_in_decode_start_right_after_last_beat(two_banks):
+    state, _, _ = two_banks
+    sim, outs = run(state, [], [packet(1, 5)])
+    a, d0 = outs[0].arrival, outs[0].d0
+    assert d0 == a + 1
+    value, mask = status_at(sim, d0)
+    assert mask & STATUS_QUEUED and value & STATUS_QUEUED
+    for cycle in (a - 1, a, d0 + 1, d0 + 2):
+        value, mask = status_at(sim, cycle)
+        assert mask & STATUS_QUEUED and not value & STATUS_QUEUED
+
+
+def test_queued_behind_a_decode_until_its_start(two_banks):
+    state, _, _ = two_banks
+    sim, outs = run(state, [], [packet(1, 0), packet(2, 0)])
+    a, d0 = outs[1].arrival, outs[1].d0
+    assert d0 == outs[0].handoff + 1 and d0 > a + 1
+    for cycle in (a + 1, a + 2, d0 - 1, d0):
+        value, mask = status_at(sim, cycle)
+        assert mask & STATUS_QUEUED and value & STATUS_QUEUED
+    value, mask = status_at(sim, d0 + 1)
+    assert mask & STATUS_QUEUED and not value & STATUS_QUEUED
+
+
+def test_busy_edges_are_left_out_of_an_exact_read(two_banks):
+    state, _, _ = two_banks
+    sim, outs = run(state, [], [packet(1, 5)])
+    d0, h = outs[0].d0, outs[0].handoff
+    for cycle in (d0, h + 1):
+        assert not status_at(sim, cycle)[1] & STATUS_BUSY
+    for cycle, level in ((d0 - 1, 0), (d0 + 1, STATUS_BUSY), (h - 1, STATUS_BUSY), (h + 2, 0)):
+        value, mask = status_at(sim, cycle)
+        assert mask & STATUS_BUSY and value & STATUS_BUSY == level
+
+
+def test_loose_read_masks_queued_near_a_one_cycle_wait(two_banks):
+    state, _, _ = two_banks
+    sim, outs = run(state, [], [packet(1, 5)])
+    a = outs[0].arrival
+    assert not sim.status_read((a + 2, a + 2))[1] & STATUS_QUEUED
+    assert sim.status_read((a + 5, a + 5))[1] & STATUS_QUEUED
+
+
+def test_status_near_reads_relative_to_a_packet(two_banks):
+    state, _, _ = two_banks
+    events = [{"kind": "status_near", "packet": 0, "point": "a", "offset": 1},
+              {"kind": "status_near", "packet": 1, "point": "d0", "offset": 0}]
+    sim, outs = run(state, events, [packet(1, 5), packet(2, 0)])
+    assert sim.events[0]["window"] == (outs[0].arrival + 1,) * 2
+    assert sim.events[1]["window"] == (outs[1].d0,) * 2
+    for event in sim.events:
+        value, mask = sim.status_of(event)
+        assert mask & STATUS_QUEUED and value & STATUS_QUEUED
+
+
+def test_status_near_needs_the_host_free(two_banks):
+    state, _, _ = two_banks
+    events = [{"kind": "status_near", "packet": 0, "point": "a", "offset": 1},
+              {"kind": "status_near", "packet": 0, "point": "a", "offset": 2}]
+    with pytest.raises(ValueError):
+        run(state, events, [packet(1, 5)])
+
+
+@pytest.mark.parametrize("offset", [-1, 0, 1])
+def test_after_handoff_places_the_last_beat(tmp_path, offset):
+    defn = {"seed": 4, "host": "swap",
+            "tables": {"a": {"slot": 0, "code": "gb_small", "prior": {"low": 3, "high": 12}}},
+            "steps": []}
+    writer = swap_cases.Writer(tmp_path, defn, "default")
+    writer.build_tables()
+    writer.step_load("a")
+    writer.step_swap()
+    items = [{"type": "random", "table": "a", "weight": 3, "gap": 5},
+             {"type": "random", "table": "a", "weight": 3, "after_handoff": offset}]
+    packets, targets = writer.draw(items)
+    assert targets == {1: offset}
+    writer.fit_gaps(packets, targets, [])
+    _, outs = writer.simulate(packets, [], 1)
+    assert outs[1].arrival == outs[0].handoff + offset
+    assert outs[1].d0 == max(outs[1].arrival + 1, outs[0].handoff + 1)
