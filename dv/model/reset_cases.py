@@ -198,6 +198,9 @@ class StepCase:
             self.host.cmd(f"carry {carried.seq:x}")
         self.host.cmd("start")
         self.during(batch.get("during", []))
+        waiting = any("load_start" in op for op in batch.get("during", []))
+        if waiting and (reset is None or reset.get("after") == "done"):
+            raise ValueError("an image of load_start needs a reset that cuts its batch")
         if reset is None or reset.get("after") == "done":
             self.host.cmd("wait_done")
             if "irq" in batch:
@@ -212,6 +215,10 @@ class StepCase:
         cut = self.reset_cycle(reset, packets, outcomes, system)
         if cut < 0:
             raise ValueError(f"reset before the traffic starts ({cut})")
+        if waiting and any(out.handoff <= cut for out in outcomes):
+            # the image waits at the port only while a syndrome bound to the old bank is in
+            # flight, so every handoff of the batch must come after the reset
+            raise ValueError(f"a handoff before the reset in cycle {cut} may let the image in")
         self.host.cmd(f"reset_at {cut} {reset.get('cycles', 2)}")
         self.expected += self.cut_at(outcomes, cut)
         self.add_batch(packets, outcomes)
@@ -219,6 +226,8 @@ class StepCase:
         if carried is not None:
             tail = self.tail_of(carried, reset, cut + reset.get("cycles", 2))
         self.after_reset(reset, tail)
+        if waiting:
+            self.host.cmd("load_cut 0")
         return outcomes
 
     @staticmethod
@@ -243,6 +252,8 @@ class StepCase:
             if "load" in op:
                 self.host.cmd(f"load slot{op['load']}.txt")
                 self.host.cmd("wait_load")
+            elif "load_start" in op:
+                self.host.cmd(f"load_start slot{op['load_start']}.txt")
             elif "swap" in op:
                 self.host.write("CONTROL", 1)
             elif "read" in op:

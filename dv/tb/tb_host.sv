@@ -90,11 +90,18 @@ module tb_host
     s_axil_bready = 1'b0;
   endtask
 
+  // Rising edges of the last read up to and including its address handshake
+  int read_waited = 0;
+
   task automatic axil_read(input logic [AXIL_ADDR_W-1:0] addr, output logic [AXIL_DATA_W-1:0] data,
                            output logic [1:0] resp);
     s_axil_arvalid = 1'b1;
-    s_axil_araddr  = addr;
-    do @(posedge clk); while (!s_axil_arready);
+    s_axil_araddr = addr;
+    read_waited = 0;
+    do begin
+      @(posedge clk);
+      read_waited++;
+    end while (!s_axil_arready);
     @(negedge clk);
     s_axil_arvalid = 1'b0;
 
@@ -124,6 +131,58 @@ module tb_host
     s_cfg_tlast  = 1'b0;
   endtask
 
+  // Image sent in the background by load_start. A reset cuts it: its beat stays on the bus
+  // through the reset and is dropped before the first cycle after it.
+  bit image_running = 0;
+  bit image_cut = 0;
+  bit image_was_cut = 0;
+  int image_beats = 0;
+
+  task automatic load_start(input string file);
+    tb_pkg::text_file image;
+    image = new({tb_pkg::tc.folder, "/", file});
+    if (!image.found || image.lines.size() == 0) begin
+      tb_pkg::fail($sformatf("missing or empty image %s", image.path));
+      return;
+    end
+    image_running = 1;
+    image_cut = 0;
+    image_was_cut = 0;
+    image_beats = 0;
+    fork
+      begin
+        foreach (image.lines[n]) begin
+          s_cfg_tvalid = 1'b1;
+          s_cfg_tdata  = tb_pkg::hex_value(image.lines[n][0]);
+          s_cfg_tlast  = n == image.lines.size() - 1;
+          do @(posedge clk); while (!s_cfg_tready && !image_cut);
+          if (image_cut) break;
+          image_beats++;
+          @(negedge clk);
+        end
+        if (!image_cut) begin
+          s_cfg_tvalid = 1'b0;
+          s_cfg_tlast  = 1'b0;
+        end
+        image_was_cut = image_cut;
+        image_running = 0;
+      end
+    join_none
+  endtask
+
+  // Called at the falling edge before the first reset cycle, where no beat can be taken
+  task automatic cut_image();
+    if (image_running) image_cut = 1;
+  endtask
+
+  task automatic drop_cut_image();
+    if (image_cut) begin
+      s_cfg_tvalid = 1'b0;
+      s_cfg_tlast  = 1'b0;
+      image_cut    = 0;
+    end
+  endtask
+
   task automatic wait_load();
     logic [AXIL_DATA_W-1:0] data;
     logic [1:0] resp;
@@ -148,9 +207,11 @@ module tb_host
     s_axil_wstrb   = '1;
     s_axil_arvalid = on;
     s_axil_araddr  = REG_ID;
-    s_cfg_tvalid   = on;
-    s_cfg_tdata    = '0;
-    s_cfg_tlast    = on;
+    if (!(on && image_running)) begin
+      s_cfg_tvalid = on;
+      s_cfg_tdata  = '0;
+      s_cfg_tlast  = on;
+    end
   endtask
 
   task automatic reset_at(input string when, input int length);
@@ -165,9 +226,11 @@ module tb_host
     end
     while (tb_pkg::cycle < target) @(negedge clk);
     tb_pkg::reset_request = length;
+    cut_image();
     requests_in_reset(1'b1);
     wait (tb_pkg::reset_request == 0);
     requests_in_reset(1'b0);
+    drop_cut_image();
   endtask
 
   // A write and a read whose responses are left waiting, then a reset. Neither response may
@@ -203,7 +266,9 @@ module tb_host
 
     while (!(s_axil_bvalid && s_axil_rvalid)) @(negedge clk);
     tb_pkg::reset_request = length;
+    cut_image();
     wait (tb_pkg::reset_request == 0);
+    drop_cut_image();
   endtask
 
   // Only the address or only the data of a write, then a reset. A design that kept the half
@@ -226,7 +291,9 @@ module tb_host
     s_axil_awvalid = 1'b0;
     s_axil_wvalid = 1'b0;
     tb_pkg::reset_request = length;
+    cut_image();
     wait (tb_pkg::reset_request == 0);
+    drop_cut_image();
   endtask
 
   // Sends the first beats of an image, keeps the next one on the bus into a reset and drops
@@ -387,7 +454,57 @@ module tb_host
                   ));
   endtask
 
+  // A read whose address must be taken in traffic cycle tokens[1], so that it samples exactly
+  // that cycle
+  task automatic read_at(input string tokens[$], input int line);
+    logic [AXIL_DATA_W-1:0] data;
+    logic [AXIL_DATA_W-1:0] value;
+    logic [AXIL_DATA_W-1:0] mask;
+    logic [1:0] resp;
+    longint target;
+    target = longint'(tb_pkg::dec_value(tokens[1]));
+    value  = AXIL_DATA_W'(tb_pkg::hex_value(tokens[3]));
+    mask   = AXIL_DATA_W'(tb_pkg::hex_value(tokens[4]));
+    tb_pkg::check(tb_pkg::cycle - tb_pkg::traffic_start <= target, $sformatf(
+                  "host.txt command %0d: read_at %0d reached in traffic cycle %0d",
+                  line,
+                  target,
+                  tb_pkg::cycle - tb_pkg::traffic_start
+                  ));
+    while (tb_pkg::cycle - tb_pkg::traffic_start < target) @(negedge clk);
+    tb_pkg::release_origin = 0;
+    axil_read(AXIL_ADDR_W'(tb_pkg::hex_value(tokens[2])), data, resp);
+    tb_pkg::check(read_waited == 1, $sformatf(
+                  "host.txt command %0d: read address taken %0d cycles after traffic cycle %0d",
+                  line,
+                  read_waited - 1,
+                  target
+                  ));
+    tb_pkg::check(resp == RESP_OKAY, $sformatf("host.txt command %0d: read response %0d", line, resp
+                  ));
+    tb_pkg::check((data & mask) == (value & mask), $sformatf(
+                  "host.txt command %0d: read %s in traffic cycle %0d gave %08h, expected %08h mask %08h",
+                  line,
+                  tokens[2],
+                  target,
+                  data,
+                  value,
+                  mask
+                  ));
+  endtask
+
+  // Commands that drive the configuration stream, which an image of load_start still holds
+  function automatic bit drives_cfg(input string command);
+    case (command)
+      "load", "load_reset", "load_carry", "reset_swap", "access", "load_write", "load_with_write",
+          "load_window", "load_start":
+      return 1;
+      default: return 0;
+    endcase
+  endfunction
+
   task automatic run_command(input string tokens[$], input int line);
+    string state;
     logic [AXIL_DATA_W-1:0] data;
     logic [AXIL_DATA_W-1:0] value;
     logic [AXIL_DATA_W-1:0] mask;
@@ -436,7 +553,9 @@ module tb_host
       "wait_done": wait_done();
       "reset": begin
         tb_pkg::reset_request = tb_pkg::dec_value(tokens[1]);
+        cut_image();
         wait (tb_pkg::reset_request == 0);
+        drop_cut_image();
       end
       "reset_at": reset_at(tokens[1], tb_pkg::dec_value(tokens[2]));
       "reset_pending": begin
@@ -456,6 +575,21 @@ module tb_host
         reset_half(tokens[1], AXIL_DATA_W'(tb_pkg::hex_value(tokens[2])), tb_pkg::dec_value(
                    tokens[3]));
       end
+      "load_start": load_start(tokens[1]);
+      "load_cut": begin
+        if (image_running) state = "still running";
+        else if (image_was_cut) state = "cut";
+        else state = "complete";
+        tb_pkg::check(!image_running && image_was_cut && image_beats == tb_pkg::dec_value(tokens[1]
+                      ), $sformatf(
+                      "host.txt command %0d: image of load_start %s after %0d beats, expected a cut after %s",
+                      line,
+                      state,
+                      image_beats,
+                      tokens[1]
+                      ));
+      end
+      "read_at": read_at(tokens, line);
       "irq": begin
         tb_pkg::irq_expected  = tb_pkg::dec_value(tokens[1]) != 0;
         tb_pkg::irq_check_due = 1;
@@ -477,6 +611,8 @@ module tb_host
       "reset_pending": return 4;
       "reset_half": return 3;
       "irq": return 1;
+      "load_start", "load_cut": return 1;
+      "read_at": return 4;
       default: return swap_arguments_of(command);
     endcase
   endfunction
@@ -648,8 +784,16 @@ module tb_host
         tb_pkg::fail($sformatf("host.txt command %0d: wrong number of fields", n + 1));
         continue;
       end
+      if (image_running && drives_cfg(tb_pkg::tc.host.lines[n][0])) begin
+        tb_pkg::fail($sformatf(
+                     "host.txt command %0d: the image of load_start still holds the configuration stream",
+                     n + 1
+                     ));
+        continue;
+      end
       run_command(tb_pkg::tc.host.lines[n], n + 1);
     end
+    tb_pkg::check(!image_running, "host.txt ends while an image of load_start is still being sent");
     tb_pkg::host_done = 1;
   end
 
