@@ -53,10 +53,6 @@ Checks not complete
        epoch change. For the same reason, a fault that removes the epoch term of ``sum_live`` or
        ties ``b_live`` high in ``cbp_vn_array.sv`` passed every case it was tried on. A unit test
        that drops a pass with sums in flight would close this.
-   * - swap model shortcuts
-     - The swap model of ``dv/model/banks.py`` leaves ``STATUS.QUEUED`` clear in a read in the
-       cycle a queued decode starts when that cycle directly follows the last beat. Only the soak
-       generator corrects this, so directed cases avoid such reads.
 
 Not tested
 ----------
@@ -68,9 +64,6 @@ Not tested
      - reason
    * - ``ERROR.SWAP_REFUSED`` cleared in the cycle of a new refusal
      - One AXI4-Lite master cannot put the clear and the refusing write in one cycle.
-   * - reset while a load waits at a held-off configuration port
-     - The host model runs its commands one at a time, so no reset lands while a load command
-       is blocked.
    * - extra reads of the c2v banks
      - ``a_read_returns_last_write`` checks what every needed read returns, not that no other
        read happens. A spurious read has no effect unless it meets a write, which

@@ -124,6 +124,11 @@ Syndrome stream
    * - one queued syndrome, ``s_syn_tready`` low while it waits
      - ``cover_syndrome_backpressure``
      - ``back_to_back``, ``deadline_all_stall``, ``tracker_stall``
+   * - ``STATUS.QUEUED`` and BUSY read in single cycles around a last beat and a decode start:
+       with the decoder idle (``d0 = a + 1``), with the previous handoff one cycle before, in
+       or one cycle after the last beat, behind a decode in flight, and for all-zero syndromes
+     - ``read_register.status``
+     - ``status_queued_start``
 
 Correction stream
 ~~~~~~~~~~~~~~~~~
@@ -341,6 +346,12 @@ Reset
        16 of its first beat
      - ``cover_first_cycle_cfg``, ``load_result.frame``
      - ``reset_carry_image``
+   * - a reset while an image waits at the configuration port held off after a swap, with its
+       first beat on the bus through the reset (one and three reset cycles), then an access on
+       every port in the first cycle after it. No beat of the waiting image gets in, and the
+       access loads its own image
+     - ``cover_first_cycle_cfg``
+     - ``reset_load_held``
 
 Soak runs
 ---------
@@ -434,7 +445,7 @@ has EXPORT_SKIPPED clear, and the BANK bit is left open in a batch with a swap.
      - result
    * - ``soak_export_101``
      - ``exact``, 10 batches, exports ready in 40 % of cycles
-     - known failure on the default build, see below
+     - pass
    * - ``soak_stall_100``, ``soak_stall_102``
      - ``exact``, 24 batches, ``m_cor_tready`` low in traffic cycles 300 to 999, exports ready
        in 60 % of cycles
@@ -444,7 +455,7 @@ has EXPORT_SKIPPED clear, and the BANK bit is left open in a batch with a swap.
      - pass
    * - ``soak_reset_208``
      - ``exact``, 12 batches, exports ready in 35 % of cycles, a reset in half the batches
-     - known failure on the default build, see below
+     - pass
    * - ``soak_long_stall_201``
      - ``exact``, 24 batches, ``m_cor_tready`` low in traffic cycles 100 to 1,599
      - pass
@@ -461,7 +472,7 @@ has EXPORT_SKIPPED clear, and the BANK bit is left open in a batch with a swap.
      - pass
    * - ``queue_seen_next_decision``
      - the reduction of the ``soak_export_101`` failure, a standard definition
-     - known failure on both builds, see below
+     - pass
 
 Each case runs in at most two minutes on one core per build. The longest, measured by
 ``python3 dv/run_tests.py --cases "soak_*,queue_seen_next_decision" --builds "default minimal"
@@ -497,23 +508,23 @@ What the soak runs found
        The model allows it, and a default build without the checkers matches the model in
        every pass start, hard decision, correction and status beat of all three cases, so the
        checker is wrong, not the controller.
-     - open, in ``dv/known_failures.txt``
+     - fixed in the checker, which counts a queued syndrome from the cycle after its last
+       beat
    * - ``soak_stall_100``, ``soak_stall_102``
      - The swap model (``dv/model/banks.py``) ended the bank reference of an all-zero or
        rejected syndrome at ``d0 + 1``. The specification keeps it until the correction is
        handed over, which comes later when the egress is still busy with earlier corrections.
        The model then expected ``HOLD_OFF`` clear in a ``STATUS`` read and the first beat of a
        held-off image 11 cycles early. The design follows the specification.
-     - fixed in the soak generator, which ends every reference at its handoff. The directed
-       swap cases still use the old rule, and on the default build they come out the same
-       with the new one.
+     - fixed in the swap model, which ends every reference at its handoff
    * - ``soak_exact_203``
      - The swap model shows ``STATUS.QUEUED`` only for a syndrome that waits past ``a + 1``.
        The ingress holds every syndrome until its decode start ``d0`` and drops
        ``s_syn_tready`` until then, also when ``d0 = a + 1``, so ``QUEUED`` is set in that
        cycle too. The design sets it, and a ``STATUS`` read next to such a decode start
        failed.
-     - fixed in the soak generator, which counts that cycle
+     - fixed in the swap model, which counts that cycle, and checked cycle by cycle by
+       ``status_queued_start``
    * - ``soak_reset_212``
      - A first syndrome beat parked for a swap write was also held off by a full ingress, so
        the write response came before the port was ready. This is a limit of the testbench's
