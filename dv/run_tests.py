@@ -4,6 +4,7 @@
 import argparse
 import concurrent.futures
 import fnmatch
+import hashlib
 import os
 import re
 import signal
@@ -122,6 +123,45 @@ def write_manifest(results, known, complete, stamps):
     lines += [f"binary {build} {stamp}" for build, stamp in sorted(stamps.items())]
     lines += [runs[name] for name in sorted(runs)]
     (BUILD / "manifest.txt").write_text("\n".join(lines) + "\n")
+
+
+def source_fingerprint():
+    """Hash of every file under rtl/ and dv/, which decide a test's verdict."""
+    digest = hashlib.sha256()
+    for folder in ("rtl", "dv"):
+        for path in sorted((ROOT / folder).rglob("*")):
+            if path.is_file() and "__pycache__" not in path.parts:
+                digest.update(str(path.relative_to(ROOT)).encode() + b"\0")
+                digest.update(path.read_bytes())
+    return digest.hexdigest()
+
+
+def read_results(folder):
+    """Verdicts of the last runs in folder as {name: passed}, kept only while the sources are
+    those of the run."""
+    path = folder / "results.txt"
+    if not path.exists():
+        return {}
+    lines = path.read_text().splitlines()
+    if not lines or lines[0] != f"fingerprint {source_fingerprint()}":
+        return {}
+    results = {}
+    for line in lines[1:]:
+        fields = line.split()
+        if len(fields) == 2 and fields[1] in ("PASS", "FAIL"):
+            results[fields[0]] = fields[1] == "PASS"
+    return results
+
+
+def write_results(results, fingerprint):
+    """Adds the verdicts of this run to results.txt, which the mutant runner reads to skip
+    reference runs of tests that passed on the same sources."""
+    old = read_results(BUILD) if fingerprint == source_fingerprint() else {}
+    verdicts = {**old, **{result.name: result.passed for result in results}}
+    lines = [f"fingerprint {fingerprint}"]
+    lines += [f"{name} {'PASS' if passed else 'FAIL'}" for name, passed in sorted(verdicts.items())]
+    BUILD.mkdir(parents=True, exist_ok=True)
+    (BUILD / "results.txt").write_text("\n".join(lines) + "\n")
 
 
 def last_error(output):
@@ -272,22 +312,25 @@ def main():
         if build not in BUILD_PARAMS:
             parser.error(f"unknown build {build}")
 
+    # taken before anything is built, so an edit during the run is never credited to it
+    fingerprint = source_fingerprint()
     results = []
     stamps = {}
     # The top-level builds dominate, the unit testbenches are small
     unit_jobs = 2
     build_jobs = max(1, args.jobs // len(builds))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        # The testbench builds and the case generation are the long poles, so they start
+        # first and the first build's cases can run while the second build compiles
+        binaries = {}
+        generated = {}
+        for build in builds:
+            binaries[build] = pool.submit(build_tb, build, build_jobs)
+            generated[build] = pool.submit(generate_cases, build, patterns)
         checks = []
         if not args.no_units:
             checks = [pool.submit(pytest_model)]
             checks += [pool.submit(unit_test, unit, unit_jobs) for unit in UNITS]
-        binaries = {build: pool.submit(build_tb, build, build_jobs) for build in builds}
-        generated = {build: pool.submit(generate_cases, build, patterns) for build in builds}
-
-        for future in checks:
-            results.append(future.result())
-            print(results[-1].line(), flush=True)
 
         runs = []
         for build in builds:
@@ -299,7 +342,13 @@ def main():
                 results.append(Result(f"{build}", False, build_error or case_error))
                 print(results[-1].line(), flush=True)
                 continue
+            # the long soak runs go first, so that none of them is left alone at the end
+            cases.sort(key=lambda case: not case.name.startswith("soak_"))
             runs += [pool.submit(run_case, binary, build, case) for case in cases]
+
+        for future in checks:
+            results.append(future.result())
+            print(results[-1].line(), flush=True)
         for future in runs:
             results.append(future.result())
             print(results[-1].line(), flush=True)
@@ -307,6 +356,7 @@ def main():
     known = read_known()
     if COVERAGE:
         write_manifest(results, known, full, stamps)
+    write_results(results, fingerprint)
     passed = sum(result.passed for result in results)
     failed = len(results) - passed
     unexpected = 0

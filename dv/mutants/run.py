@@ -193,6 +193,26 @@ def run_test(binary, folder, kind, name, watchdog, mutated):
     return "failed", run_tests.last_error(output), end_time
 
 
+def passed_in_test_run(name):
+    """Folder of a case that make test ran and passed on CASE_BUILD with the current sources,
+    or None. Such a case needs no reference run and no case generation here."""
+    for folder in (ROOT / "build" / "cov", ROOT / "build"):
+        if run_tests.read_results(folder).get(f"{CASE_BUILD}/{name}"):
+            case = folder / "cases" / CASE_BUILD / name
+            if (case / "host.txt").exists():
+                return case
+    return None
+
+
+def reuse_case(name, source):
+    """Copies a case folder of the test run, so that a later test run cannot change it under
+    the mutants."""
+    out = OUT / "cases" / CASE_BUILD / name
+    if out.exists():
+        shutil.rmtree(out)
+    shutil.copytree(source, out)
+
+
 def reference_build(key, jobs):
     """Builds the unmutated RTL for one unit testbench or for the top-level testbench."""
     kind, name = ("case", "top") if key == "top" else ("unit", key)
@@ -331,6 +351,8 @@ def main():
                         help="run only the eqy proofs of the selected rows that have one")
     parser.add_argument("--optimize", action="store_true",
                         help="compile the C++ with the optimization of make test")
+    parser.add_argument("--fresh", action="store_true",
+                        help="run every reference test here, even one that make test passed")
     args = parser.parse_args()
     global OPTIMIZE  # pylint: disable=global-statement
     OPTIMIZE = args.optimize
@@ -380,13 +402,22 @@ def main():
 
     tests = sorted({row["test"] for row in chosen})
     cases = sorted({test_kind(test)[1] for test in tests if test_kind(test)[0] == "case"})
+    # a case that passed in make test on the same sources is its own reference
+    reused = {} if args.fresh else {name: passed_in_test_run(name) for name in cases}
+    reused = {name: folder for name, folder in reused.items() if folder is not None}
+    for name, folder in sorted(reused.items()):
+        reuse_case(name, folder)
+        print(f"reference dv/tests/cases/{name}: passed in make test on these sources "
+              f"({folder.relative_to(ROOT)})", flush=True)
+    cases = [name for name in cases if name not in reused]
+    tests = [test for test in tests if test_kind(test)[1] not in reused]
     reference_builds = len({"top" if test_kind(test)[0] == "case" else test for test in tests})
     build_jobs = max(1, args.jobs // min(args.jobs, len(chosen) + reference_builds))
 
     # The reference runs spend most of their time waiting for the reference builds, so they get
     # their own threads and never hold a build slot idle
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool, \
-            concurrent.futures.ThreadPoolExecutor(max_workers=len(tests)) as waiting:
+            concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(tests))) as waiting:
         keys = sorted({"top" if kind == "case" else name
                        for kind, name in (test_kind(test) for test in tests)})
         built = {key: pool.submit(reference_build, key, build_jobs) for key in keys}
@@ -397,7 +428,10 @@ def main():
             key = "top" if kind == "case" else name
             references[test] = waiting.submit(reference_run, test, built[key],
                                               generated.get(name))
-        futures = [pool.submit(mutant, row, references[row["test"]], build_jobs) for row in chosen]
+        passed = concurrent.futures.Future()
+        passed.set_result(("", 0))
+        futures = [pool.submit(mutant, row, references.get(row["test"], passed), build_jobs)
+                   for row in chosen]
 
         for test in tests:
             error, _ = references[test].result()
