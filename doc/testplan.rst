@@ -3,8 +3,9 @@ calamander-bp test plan
 
 We verify calamander-bp at the top level against the bit-exact model, and the two hardest
 datapath units (the rotator and the check-node array) in testbenches of their own. Every
-top-level case in ``dv/tests/cases/`` runs on the default and the minimal build where its
-definition allows, and the testbench checks every correction, status beat, export beat, pass
+top-level case in ``dv/tests/cases/`` runs on the builds that its definition lists. A directed
+case runs on both builds unless it tests a feature that the minimal build leaves out, and a
+soak case runs on one build (see Soak runs). The testbench checks every correction, status beat, export beat, pass
 start and finalized hard decision against the files the model writes for it
 (``dv/tb/README.rst``). This page lists the features of the interface specification, the cover
 points that show each feature was exercised, and the tests that hit them.
@@ -438,46 +439,72 @@ has EXPORT_SKIPPED clear, and the BANK bit is left open in a batch with a swap.
 
 .. list-table:: Soak cases
    :header-rows: 1
-   :widths: 26 44 30
+   :widths: 24 42 14 20
 
    * - case
      - mode and knobs
+     - build
      - result
    * - ``soak_export_101``
      - ``exact``, 10 batches, exports ready in 40 % of cycles
+     - default
      - pass
-   * - ``soak_stall_100``, ``soak_stall_102``
+   * - ``soak_stall_100``
      - ``exact``, 24 batches, ``m_cor_tready`` low in traffic cycles 300 to 999, exports ready
        in 60 % of cycles
+     - default
      - pass
-   * - ``soak_reset_200``, ``soak_reset_212``
+   * - ``soak_stall_102``
+     - as ``soak_stall_100``
+     - minimal
+     - pass
+   * - ``soak_reset_200``
      - ``exact``, 24 batches, exports ready in 35 % of cycles, a reset in half the batches
+     - default
+     - pass
+   * - ``soak_reset_212``
+     - as ``soak_reset_200``
+     - minimal
      - pass
    * - ``soak_reset_208``
      - ``exact``, 12 batches, exports ready in 35 % of cycles, a reset in half the batches
+     - default
      - pass
    * - ``soak_long_stall_201``
      - ``exact``, 24 batches, ``m_cor_tready`` low in traffic cycles 100 to 1,599
+     - default
      - pass
    * - ``soak_exact_203``
      - ``exact``, 24 batches, both sinks always ready
+     - minimal
      - pass
    * - ``soak_backpressure_100``
      - ``backpressure``, 12 batches, ``m_cor_tready`` in 25 % and ``m_post_tready`` in 15 % of
        cycles
+     - default
      - pass
    * - ``soak_backpressure_202``
      - ``backpressure``, 10 batches, ``m_cor_tready`` in 10 % and ``m_post_tready`` in 50 % of
        cycles
+     - minimal
      - pass
    * - ``queue_seen_next_decision``
      - the reduction of the ``soak_export_101`` failure, a standard definition
+     - both
      - pass
 
-Each case runs in at most two minutes on one core per build. The longest, measured by
-``python3 dv/run_tests.py --cases "soak_*,queue_seen_next_decision" --builds "default minimal"
--j 2 --no-units`` (the Verilator ``cpu`` line in ``build/tb/logs``), are ``soak_stall_102`` on
-the minimal build (55 s) and ``soak_long_stall_201`` on the default build (48 s). The testbench's wait at the end of
+Each soak case runs on one build. In an instrumented run of the whole suite on both builds,
+with every soak case on both, no line, branch or cover point was hit by a soak run alone, so
+the coverage of either build does not depend on them. We therefore keep each seed on the build
+where it found its fault (``soak_export_101`` and ``soak_reset_208`` on the default build) and
+spread the others so that the default build, which adds the relay legs and the export, gets
+the export-heavy runs and the minimal build gets four. The results above are from runs on
+both builds, before the split.
+
+Each case runs in at most two minutes on one core. In the instrumented run of both builds
+(the Verilator ``cpu`` line in ``build/cov/tb/logs``) the longest were ``soak_stall_102`` on
+the minimal build (81 s) and ``soak_long_stall_201`` on the default build (69 s), and only
+``reset_sweep_relay`` (107 s) took longer. The testbench's wait at the end of
 a batch scans every expected line in every cycle, so a run slows down as it grows, and the
 backpressure cases, which spend most of their cycles in that wait, are kept to 10 and 12
 batches. At 24 batches ``soak_backpressure_202`` took 200 s on the default build.
@@ -534,9 +561,52 @@ What the soak runs found
 Running
 -------
 
-``make coverage`` runs ``dv/run_tests.py --coverage`` on both builds with ``COVERAGE_JOBS``
-parallel jobs (``JOBS`` by default) and then ``dv/cov/report.py``. The instrumented run gives
-the same verdicts as ``make test``, so CI runs ``make coverage`` in place of ``make test``.
+CI runs ``make COVERAGE=1 lint test elab coverage formal mutants`` with as many jobs as the
+machine has cores. The table shows what runs where.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - check
+     - target
+     - builds and runs
+   * - format and lint
+     - ``make lint``
+     - Verible on ``rtl/``, Verilator ``-Wall`` and slang on the default and minimal builds and
+       on a 2-lane default build
+   * - model tests
+     - ``make test``
+     - ``pytest dv/model``, once
+   * - unit testbenches
+     - ``make test``
+     - ``rotator`` and ``cn_array``, once, instrumented
+   * - directed cases
+     - ``make test``
+     - the builds of each definition, instrumented: both builds, or the default build alone
+       for a case whose feature the minimal build leaves out
+   * - soak cases
+     - ``make test``
+     - one build each, as listed under Soak runs, instrumented
+   * - coverage
+     - ``make coverage``
+     - the report over the data of the instrumented ``make test`` run, both builds merged
+   * - elaboration
+     - ``make elab``
+     - Yosys on the default and minimal builds
+   * - proofs
+     - ``make formal``
+     - the four proofs of ``doc/formal.rst``, one after the other
+   * - mutants
+     - ``make mutants``
+     - every row of ``dv/mutants/table.tsv`` on the default build (unit rows on their unit
+       testbench). A row whose case passed in ``make test`` on the same sources uses that
+       pass as its reference (``dv/mutants/README.rst``)
+
+With ``COVERAGE=1``, ``make test`` runs the suite from the instrumented builds and ``make
+coverage`` only runs ``dv/cov/report.py`` on that data. Without it, ``make coverage`` runs
+``dv/run_tests.py --coverage`` on both builds with ``COVERAGE_JOBS`` parallel jobs (``JOBS`` by
+default) and then the report. The instrumented run gives the same verdicts as ``make test``.
 ``make coverage-report`` repeats the report on the data of the last run, and
 ``python3 dv/run_tests.py --coverage --cases <name>`` repeats selected cases into that data
 as long as the testbench binaries are unchanged (a rebuilt binary drops the old data of its

@@ -53,14 +53,17 @@ make COVERAGE=1 lint test elab coverage formal mutants
 
 `make lint` checks that every RTL file matches the output of verible-verilog-format (default
 options), then runs Verilator and slang on the default build, the minimal build and a 2-lane
-build. `make test` runs the
-model's own tests, the unit testbenches and every top-level case on both builds, and with
-`COVERAGE=1` it runs them from the coverage-instrumented build, so `make coverage` only has to
-merge and report that run (without `COVERAGE=1`, `make coverage` runs the suite itself).
-`make elab` has Yosys read the whole design. `make formal` runs the SymbiYosys proofs of
-`doc/formal.rst`. `make mutants` runs every row of the mutant table (deliberate one-line faults
-on copies of the RTL, `dv/mutants/`). `python3 dv/run_tests.py --cases <names>` runs selected
-cases. Verilator 5, slang, Verible, Yosys with read_slang, SymbiYosys and eqy with yices and
+build. `make test` runs the model's own tests, the unit testbenches and every top-level case
+on the builds its definition lists: a directed case on both builds unless the minimal build
+leaves out its feature, and a soak case (`soak_*`) on one build. With `COVERAGE=1` it runs them
+from the coverage-instrumented builds, so `make coverage` only has to merge and report that run
+(without `COVERAGE=1`, `make coverage` runs the suite itself). `make elab` has Yosys read the
+whole design. `make formal` runs the SymbiYosys proofs of `doc/formal.rst`. `make mutants` runs
+every row of the mutant table (deliberate one-line faults on copies of the RTL,
+`dv/mutants/`), and a row whose case passed in `make test` on the same sources takes that pass
+as its reference instead of building the unmodified testbench again.
+`python3 dv/run_tests.py --cases <names>` runs selected cases. `doc/testplan.rst` (Running)
+lists what runs on which build. Verilator 5, slang, Verible, Yosys with read_slang, SymbiYosys and eqy with yices and
 bitwuzla, ccache, Python 3 with NumPy, galois and pytest are needed, and `.ci/run` installs what apt and
 pip provide and runs the same command.
 
