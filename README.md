@@ -80,7 +80,7 @@ the block.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| top-level cases, unit testbenches and model tests | all pass | 137 passed, 0 failed (model tests, two unit testbenches, 75 cases on the default build and 59 on the minimal build, the random soak runs among them) | `make test` |
+| top-level cases, unit testbenches and model tests | all pass | 141 passed, 0 failed in the last instrumented run (model tests, two unit testbenches, 77 cases on the default build and 61 on the minimal build, every soak case on both builds). Each soak case now runs on one build, which leaves 131 runs | `make test` |
 | hard decisions, corrections, status and export against the bit-exact model | match at every iteration | every pass start, finalized hard decision, correction, status beat and export beat of every case is compared | `make test` |
 | converged corrections satisfy He = s | always | checked by the testbench on every converged correction | `make test` |
 | corrections in order, one per syndrome, own sequence number | always | checked on every correction; proved at small size (order and completeness) | `make test`, `make formal` |
@@ -88,7 +88,7 @@ the block.
 | median latency of converged decodes, maximum code (1,536 qubits), independent errors at 1 %, output ready held high | at most 350 cycles | 119 cycles over 60 decodes, RTL simulation (case `latency_max`) | `make test` |
 | logical failures of the bit-exact model against the float64 model, 20,000 fixed-seed samples at 1 % | ratio at most 1.25 | 72 against 78, ratio 0.92 | `make accuracy` |
 | edge messages per cycle | 512 | 512 (8 message banks of 64 lanes); a check-node pass of the maximum code's 6,144 edges takes 12 beats when the ordering has no bank conflict | `make test` |
-| line and branch coverage of the shipped RTL, both builds | 90 % each, every cover point hit | lines 99.9 % (1,987 of 1,989), branches 99.9 % (775 of 776), 117 of 117 cover points hit | `make coverage` |
+| line and branch coverage of the shipped RTL, both builds | 90 % each, every cover point hit | lines 99.9 % (1,983 of 1,985), branches 99.9 % (775 of 776), 117 of 117 cover points hit, the same with each soak case on one build | `make coverage` |
 | SymbiYosys proofs (order and completeness, deadline decisions, step lengths, bank ownership) | all pass | 4 of 4 pass, the step proof bounded at 64 cycles | `make formal` |
 | mutant table, 30 one-line faults on copies of the RTL | every fault caught or proved equivalent, at most two waived | 23 caught, 5 proved equivalent, 2 waived | `make mutants` |
 | clock on ASAP7, slow corner, whole block before placement | 575 MHz | missed before the fixes: 2,021,482 cells, 284,473 µm², 152 macros, worst setup slack -321.7 ps on two register paths, every port path met (inputs +373.8 ps, outputs +638.4 ps), hold +48.8 ps. Both paths are fixed in the RTL since, and the whole block has not been run again. The fixed variable-node bank has +217.2 ps at 64 lanes and the array +192.2 ps at 16 lanes (`make synth-unit`) | `make synth` |
