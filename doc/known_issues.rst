@@ -89,6 +89,11 @@ Weaknesses found in review
    * - lane counts
      - ``CBP_LANES`` must be a power of two from 1 to 64, because the rotator's wrap barrel turns
        modulo 2^levels. Other values stop elaboration.
+   * - cycle of the BUSY edges
+     - The specification does not say whether ``STATUS.BUSY`` is already set in the decode start
+       cycle ``d0`` or still set in the handoff cycle. Exact reads of ``STATUS`` therefore leave
+       BUSY out within one cycle of either edge. The design reads BUSY clear in ``d0`` and set
+       from ``d0 + 1``.
    * - loader CRC path
      - +154 ps before placement in the unit synthesis of ``cbp_cfg_loader``, the thinnest
        unit margin found.
