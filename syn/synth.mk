@@ -29,7 +29,7 @@ SYN_BLOCK_NETLISTS := $(foreach block,$(SYN_BLOCKS),$(call SYN_RESULTS,$(call SY
 # OpenSTA only warns when a port is connected to a net of another width
 SYN_LINK_CHECK = ! grep -E "does not match net size|module .* not found"
 
-.PHONY: synth synth-top synth-unit synth-check-flow ram-map $(addprefix synth-block-,$(SYN_BLOCKS))
+.PHONY: synth synth-top synth-unit synth-window synth-check-flow ram-map $(addprefix synth-block-,$(SYN_BLOCKS))
 
 synth-check-flow:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "synth: FLOW_HOME does not point to the OpenROAD flow" >&2; exit 1; }
@@ -78,6 +78,23 @@ synth-unit: synth-check-flow
 	  || { tail -n 20 $(SYN_WORK)/logs/asap7/$(SYN_UNIT_NAME)/base/cbp_sta.log; exit 1; }
 	$(SYN_LINK_CHECK) $(SYN_WORK)/logs/asap7/$(SYN_UNIT_NAME)/base/cbp_sta.log
 	python3 syn/report.py $(call SYN_REPORTS,$(SYN_UNIT_NAME)) cbp_unit_$(UNIT)
+
+# The window front end on its own, timed like a unit
+SYN_WINDOW_FLOW = $(SYN_FLOW) CBP_BLOCK=window
+SYN_WINDOW_REPORTS = $(call SYN_REPORTS,cbp_window)
+
+synth-window: synth-check-flow
+	mkdir -p $(SYN_WORK)
+	rm -f $(SYN_WINDOW_REPORTS)/cbp_sta_summary.txt $(SYN_WINDOW_REPORTS)/cbp_sta_paths.txt
+	$(SYN_CAPPED) $(SYN_WINDOW_FLOW) $(call SYN_RESULTS,cbp_window)/1_2_yosys.v
+	$(SYN_WINDOW_FLOW) vars
+	$(SYN_CAPPED) CBP_VARS=$(SYN_WORK)/objects/asap7/cbp_window/base/vars.tcl \
+	  CBP_TOP=cbp_window_top CBP_NETLISTS=$(call SYN_RESULTS,cbp_window)/1_2_yosys.v \
+	  CBP_REPORTS=$(SYN_WINDOW_REPORTS) \
+	  sta -no_splash -exit syn/sta.tcl > $(SYN_WORK)/logs/asap7/cbp_window/base/cbp_sta.log 2>&1 \
+	  || { tail -n 20 $(SYN_WORK)/logs/asap7/cbp_window/base/cbp_sta.log; exit 1; }
+	$(SYN_LINK_CHECK) $(SYN_WORK)/logs/asap7/cbp_window/base/cbp_sta.log
+	python3 syn/report.py $(SYN_WINDOW_REPORTS) cbp_window_top
 
 # Mapped RAM wrappers on the macro models, against plain arrays
 ram-map:
