@@ -701,6 +701,7 @@ def main(argv=None):
     if not args.standalone:
         from . import joined
         cases.append(joined.build_case())
+        cases.append(joined.build_wr1())
     bad = 0
     for case in cases:
         path = args.out / f"{case['name']}.json"
