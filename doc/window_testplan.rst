@@ -26,8 +26,9 @@ that cannot go two ways:
   it and a missing Z correction times out.
 * Rejected, malformed and extra unmatched corrections arrive in time, so their fate is fixed by
   their contents.
-* In the joined case every decode is repeated with the decoder busy and with the other type's
-  packet queued behind it, and the case is built only if all results agree.
+* In the joined cases every decode is repeated with the decoder busy and with the other type's
+  packet queued behind it, and the case is built only if all results agree. In ``joined_wr1``
+  the first X window must also run to the cut-off in every one of these repeats.
 
 ``CNT_STALL`` is checked only where the specification fixes it: zero at the sustained rate with
 ``C = 3`` and at least one where the ring must fill. ``CNT_DRAINED`` is the model's count of
@@ -79,6 +80,13 @@ Cases
    * - ``joined_decoder``
      - the front end joined to ``cbp_top`` with the decoder's model in the loop, ten Z-basis
        memory experiments at ``p = 0.01``; the logical failure count is in the case file
+   * - ``joined_wr1``
+     - WR-1 behind ``cbp_top``: ``ITER_FIRST`` at 255, so an X window that does not converge runs
+       to the cut-off (its last beat at age 1,093 in the model), an all-zero Z window right
+       behind it, ``TIMEOUT`` at its floor of 1,200, 96-entry tables padded with cancelling
+       frame and boundary pairs in shuffled order and ``m_commit`` ready 10% of cycles, then
+       four Z-basis memory experiments. Both corrections must meet BUDGET with ``s_cor_tready``
+       high and neither window may be lost.
 
 The model's own tests (``python3 -m pytest dv/window/model``) check it against facts that do not
 come from it: zero detectors in a noiseless experiment, two detectors from one measurement
