@@ -210,8 +210,10 @@ and are part of ``doc/window_interface.rst``. The tests are the cases in
      - serious
      - Two correction buffers, one per window in flight, so ``s_cor_tready`` stays high.
        TIMEOUT has a floor above the default BUDGET and stops at the correction's first beat.
-     - ``wr1_two_buffers`` (X answered at the longest delay, Z behind it, 96-entry tables,
-       ``m_commit`` ready 15% of cycles), with ``s_cor_tready`` checked in every cycle
+     - ``joined_wr1`` (the front end behind ``cbp_top``, an X window cut off at the deadline
+       with an all-zero Z window behind it, 96-entry tables, ``m_commit`` ready 10% of cycles,
+       TIMEOUT at its floor) and ``wr1_two_buffers`` (the same against the decoder model), with
+       ``s_cor_tready`` checked in every cycle
    * - WR-2
      - Every decode runs to the deadline and a round arrives every 575 cycles. A step takes
        about 1,320 cycles, so with ``C ≤ 2`` the backlog grows without bound.
