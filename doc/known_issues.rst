@@ -43,10 +43,9 @@ Checks not complete
    * - coverage of the counter saturation
      - The saturating arm of the 32-bit event counters in ``cbp_csr`` needs 2^32 events and is
        never hit. It is left uncovered rather than excluded, because it can be reached.
-   * - mutant waivers
-     - m07 (wrong only in the first cycle after reset, which every decode start clears) and m13
-       (the result's ``cut_off`` field has no reader). Both reasons are in
-       ``dv/mutants/table.tsv``.
+   * - mutant waiver
+     - m07 is wrong only in the first cycle after reset, which every decode start clears. The
+       reason is in ``dv/mutants/table.tsv``.
    * - two VN array assertions never shown to fire
      - ``a_stale_sum`` and ``a_stale_fin`` of ``cbp_vn_array_chk`` check that a sum of an
        earlier epoch is dropped, but no top-level case delivers a sum to the array after an
@@ -90,9 +89,6 @@ Weaknesses found in review
        row states need flops for their two merge ports, but the variable state should sit behind
        the RAM wrapper. This is most of the block's area and the reason it cannot go through
        layout whole.
-   * - unused ``cut_off`` field
-     - The selector hands a ``cut_off`` flag to the egress, which does not read it. The cut-off
-       counter is fed by the controller.
    * - lane counts
      - ``CBP_LANES`` must be a power of two from 1 to 64, because the rotator's wrap barrel turns
        modulo 2^levels. Other values stop elaboration.
