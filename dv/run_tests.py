@@ -14,7 +14,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build"
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
-UNITS = ["rotator", "cn_array"]
+UNITS = ["rotator", "cn_array", "vn_array"]
 BUILD_PARAMS = {
     "default": ["-GRELAY=1", "-GPOSTERIOR_EXPORT=1"],
     "minimal": ["-GRELAY=0", "-GPOSTERIOR_EXPORT=0"],
