@@ -46,12 +46,6 @@ Checks not complete
    * - mutant waiver
      - m07 is wrong only in the first cycle after reset, which every decode start clears. The
        reason is in ``dv/mutants/table.tsv``.
-   * - two VN array assertions never shown to fire
-     - ``a_stale_sum`` and ``a_stale_fin`` of ``cbp_vn_array_chk`` check that a sum of an
-       earlier epoch is dropped, but no top-level case delivers a sum to the array after an
-       epoch change. For the same reason, a fault that removes the epoch term of ``sum_live`` or
-       ties ``b_live`` high in ``cbp_vn_array.sv`` passed every case it was tried on. A unit test
-       that drops a pass with sums in flight would close this.
    * - swap model shortcuts
      - The swap model of ``dv/model/banks.py`` leaves ``STATUS.QUEUED`` clear in a read in the
        cycle a queued decode starts when that cycle directly follows the last beat. Only the soak

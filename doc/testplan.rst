@@ -1,11 +1,11 @@
 calamander-bp test plan
 =======================
 
-We verify calamander-bp at the top level against the bit-exact model, and the two hardest
-datapath units (the rotator and the check-node array) in testbenches of their own. Every
-top-level case in ``dv/tests/cases/`` runs on the default and the minimal build where its
-definition allows, and the testbench checks every correction, status beat, export beat, pass
-start and finalized hard decision against the files the model writes for it
+We verify calamander-bp at the top level against the bit-exact model, and the three hardest
+datapath units (the rotator, the check-node array and the variable-node array) in testbenches
+of their own. Every top-level case in ``dv/tests/cases/`` runs on the default and the minimal
+build where its definition allows, and the testbench checks every correction, status beat,
+export beat, pass start and finalized hard decision against the files the model writes for it
 (``dv/tb/README.rst``). This page lists the features of the interface specification, the cover
 points that show each feature was exercised, and the tests that hit them.
 
@@ -218,6 +218,11 @@ Arithmetic
    * - posteriors saturated at both ends
      - ``cover_posterior_plus_255``, ``cover_posterior_minus_255``
      - ``trapping_set``
+   * - ``M``, ``μ``, ``T``, hard decisions and ``W`` of the variable-node array on random codes,
+       priors, strengths and c2v, with leg switches and restarts, and ``M`` saturated
+     - none at the top level, the unit testbench counts saturated finalizes and fails without
+       one
+     - ``unit/vn_array``
 
 Decode flow and selection
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -241,6 +246,12 @@ Decode flow and selection
    * - restart after convergence
      - ``cover_restart_after_convergence``
      - ``solutions_legs``, ``stop_then_queued``, ``restart_at_cutoff``
+   * - a variable-node pass dropped by a decode start, a restart or a stop while its sums and
+       finalizes are in flight, with a sum or finalize in the cycle before the epoch change, in
+       that cycle and in the two cycles after it
+     - none at the top level, the unit testbench counts every case and fails when one is
+       missing
+     - ``unit/vn_array``
    * - selection by the least weight, by the fewest unsatisfied checks, and a tie going to
        the earlier candidate
      - ``cover_select_by_weight``, ``cover_select_by_unsat``, ``cover_select_tie``
