@@ -79,6 +79,11 @@ Weaknesses found in review
    * - lane counts
      - ``CBP_LANES`` must be a power of two from 1 to 64, because the rotator's wrap barrel turns
        modulo 2^levels. Other values stop elaboration.
+   * - epoch term of the column sums
+     - A fault that drops the epoch term of ``sum_live`` in ``cbp_vn_array`` changes no output of
+       the array, because the initialization sweep clears the sum it corrupts before anything
+       reads it. The unit testbench catches it only through the checker assertions
+       ``a_stale_sum``, ``a_early_sum`` and ``a_early_lane_mask``.
    * - cycle of the BUSY edges
      - The specification does not say whether ``STATUS.BUSY`` is already set in the decode start
        cycle ``d0`` or still set in the handoff cycle. Exact reads of ``STATUS`` therefore leave
@@ -109,3 +114,40 @@ Targets
    * - BUDGET bound for every decode in the suite
      - Met: the longest last-beat latency is 1,120 cycles (``deadline_all_stall``,
        ``make test``). The bound is promised for BUDGET of at least RESERVE only.
+
+Sliding-window front end
+------------------------
+
+The front end (``cbp_window_top``) has its own list. ``dv/known_failures.txt`` holds no case of
+it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - state
+   * - layout, coverage and proofs
+     - Not done. The front end goes through ``make lint``, ``make test``, ``make elab``,
+       ``make mutants`` and ``make synth-window`` only. It has not been laid out, its lines and
+       branches are not measured, and no property of it is proved.
+   * - thinnest timing path
+     - +57.7 ps before placement, from ``m_commit_tready`` through the commit engine's hand-off
+       into the increment of ``CNT_LOST`` in the register file (``make synth-window``). A port
+       path that reaches a counter adder in one cycle is the first to watch after placement.
+   * - flush packet blocks configuration
+     - After reset the block counts as busy until the decoder has accepted the flush packet, so a
+       decoder that never raises ``s_syn_tready`` keeps the geometry registers closed. This
+       follows the specification, but a user can trip over it.
+   * - unreachable branch in the emitter
+     - The output queue of ``cbp_window_emit`` has a case arm for a read arriving while two beats
+       are queued and one leaves, which the read issue rule never allows (proved by the eqy
+       proof of mutant w08). It is kept as the complete form of the queue update.
+   * - timing outside the model
+     - The transaction-level model does not predict the interleaving of X and Z packets, so the
+       testbench checks each type in order and sequence numbers against the ones it saw. Missing
+       and late corrections are only used where their fate cannot depend on a few cycles
+       (one-type geometries, or rounds 3,000 cycles apart). ``CNT_STALL`` is checked only where
+       the specification fixes it, and ``EXPERIMENT_OPEN`` and ``FINAL_SEEN`` are not checked.
+   * - correction ages in the joined cases
+     - The joined testbench checks every correction against BUDGET and He = s, but it does not
+       compare each correction's age or CYCLES field with the decoder model.
