@@ -39,11 +39,11 @@ The specification is [doc/interface.rst](doc/interface.rst), the microarchitectu
 
 | folder | content |
 | --- | --- |
-| `rtl/` | design sources, `rtl/cbp.f` lists them, `rtl/cbp_chk.f` the bound checkers |
+| `rtl/` | design sources, `rtl/cbp.f` lists them, `rtl/cbp_chk.f` the bound checkers; the window front end in `rtl/window`, listed in `rtl/cbp_window.f` and `rtl/cbp_window_chk.f` |
 | `dv/` | Python reference model, case definitions, SystemVerilog testbenches, formal harnesses (`dv/formal`), coverage report (`dv/cov`), mutant table (`dv/mutants`), gate-level testbench (`dv/gate`) |
 | `doc/` | specification, architecture, design review, test plan, formal notes, known issues |
 | `syn/` | elaboration, synthesis and layout scripts, one flow config and one SDC |
-| `sw/` | register header `cbp_regs.h` |
+| `sw/` | register headers `cbp_regs.h` and `cbp_window_regs.h` |
 
 ## Running
 
@@ -100,3 +100,44 @@ measured it.
 The accuracy figure comes from the reference model, which the RTL matches bit for bit in every
 top-level case. Layout and the gate-level check use builds with fewer lanes (`CBP_LANES`), as
 `syn/README.rst` explains.
+
+## Sliding-window front end
+
+`cbp_window_top` is a block of its own that sits in front of the decoder. It turns rounds of
+stabilizer outcomes into detectors, sends overlapping windows of `W` rounds of each check type to
+the decoder as syndrome packets, and commits the oldest `C` rounds of every correction. A commit
+sends the committed data-qubit flips to the Pauli-frame tracker and folds the committed faults
+back into the stored detectors of later rounds. It shares the decoder's rotator and RAM wrappers.
+
+```
+ s_rnd ─► cbp_window_intake ─► cbp_window_ring ─► cbp_window_emit ─► m_syn ─► decoder s_syn
+                                      ▲
+                                      │ boundary update
+ decoder m_cor ─► s_cor ─► cbp_window_commit ─► cbp_window_egress ─► m_commit (tracker)
+                                      ▲
+ s_axil ─► cbp_window_csr (geometry, commit tables, counters) ┘
+```
+
+- Windows of 2 to 12 rounds of up to 6 block rows per type, `W · RB ≤ 12`, circulant size up to 64.
+- First- and final-round masks per type, rounds of the wrong length, experiments closed by a
+  first round, one-type geometries.
+- Commit tables of up to 96 entries per type, walked one entry per cycle through a modulo-Z rotator.
+- Two correction buffers, so `s_cor_tready` stays high. Sequence matching with lost windows for
+  error-flagged, missing, late and malformed corrections.
+- After a reset of the front end alone, a flush packet and a drain of stale corrections.
+
+The specification is [doc/window_interface.rst](doc/window_interface.rst) and the test plan is
+[doc/window_testplan.rst](doc/window_testplan.rst). `make lint`, `make test`, `make elab` and
+`make mutants` cover both blocks.
+
+| figure | target | measured | make target |
+| --- | --- | --- | --- |
+| syndrome and commit packets against the transaction-level model | match | WINDOW_TEST_FIGURE | `make test` |
+| front end joined to `cbp_top`, commits against the model with the decoder's bit-exact model in the loop | match, every correction within BUDGET, `s_cor_tready` never low | `joined_decoder` (10 memory experiments on the toric window codes at p = 1 %, 107 corrections, longest 951 cycles) and `joined_wr1` (an X window cut off at the deadline with an all-zero Z window behind it, 96-entry tables, longest correction 1,103 cycles) pass | `make test` |
+| logical failures of the joined run | reported | 3 of 10 experiments in `joined_decoder` and 1 of 4 in `joined_wr1`, both of type Z, as the model scores them | `make test` |
+| one round every 575 cycles with every decode at the deadline, 96-entry tables, `W · RB = 12` | no stall with `C = 3` | no stall cycle with `C = 3`, stalls counted and every commit exact with `C = 1` (`wr2_rate_c3`, `wr2_rate_c1`) | `make test` |
+| mutant table, 30 one-line faults on copies of the RTL | every fault caught or proved equivalent, at most two waived | 27 caught, 3 proved equivalent, 0 waived | `make mutants` |
+| clock on ASAP7, slow corner, before placement | 575 MHz | met: 137,601 cells, 17,669 µm², worst setup slack +57.7 ps (from `m_commit_tready`), register to register +260.4 ps, hold +53.6 ps | `make synth-window` |
+
+The front end has not been laid out, and it has no coverage or formal targets yet.
+
