@@ -6,8 +6,8 @@ bind cbp_bank_mgr cbp_prior_read_chk u_prior_read_chk (
     .rd_bank(prior.rd_bank),
     .rd_slot(prior.rd_slot),
     .read_bank(rd_bank_q),
-    .prior_we(load.prior_we),
-    .prior_bank(load.prior_addr[cbp_pkg::TBL_PRIOR_ADDR_W-1]),
-    .str_we(load.str_we),
-    .str_bank(load.str_addr[cbp_pkg::TBL_STR_ADDR_W-1])
+    .prior_we(|prior_we_q),
+    .prior_bank(prior_addr_q[cbp_pkg::TBL_PRIOR_ADDR_W-1]),
+    .str_we(RELAY && |str_we_q),
+    .str_bank(str_addr_q[cbp_pkg::TBL_STR_ADDR_W-1])
 );

@@ -113,6 +113,45 @@ module cbp_bank_mgr
     end
   end
 
+  // Table writes, one cycle after the loader
+  // The loader's column-map lookup would otherwise reach the address pins of every table macro
+  // in the cycle it is made. It writes only the inactive bank, which no syndrome can be bound to
+  // before a swap, so a write that lands a cycle later is never read early.
+  logic [SLOTS-1:0] prior_we_q;
+  logic [TBL_PRIOR_ADDR_W-1:0] prior_addr_q;
+  logic [PRIOR_WORD_W-1:0] prior_wdata_q;
+  logic [SLOTS-1:0] str_we_q;
+  logic [TBL_STR_ADDR_W-1:0] str_addr_q;
+  logic [STR_WORD_W-1:0] str_wdata_q;
+  logic [BANKS-1:0] sched_we_q;
+  logic [TBL_SCHED_ADDR_W-2:0] sched_addr_q;
+  cbp_beat_t sched_wdata_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prior_we_q <= '0;
+      str_we_q   <= '0;
+      sched_we_q <= '0;
+    end else begin
+      for (int k = 0; k < SLOTS; k++) begin
+        prior_we_q[k] <= load.prior_we && load.prior_col_bank == BANK_W'(k);
+        str_we_q[k]   <= load.str_we && load.str_col_bank == BANK_W'(k);
+      end
+      for (int b = 0; b < BANKS; b++) begin
+        sched_we_q[b] <= load.sched_we && load.sched_addr[TBL_SCHED_ADDR_W-1] == 1'(b);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    prior_addr_q  <= load.prior_addr;
+    prior_wdata_q <= load.prior_wdata;
+    str_addr_q    <= load.str_addr;
+    str_wdata_q   <= load.str_wdata;
+    sched_addr_q  <= load.sched_addr[TBL_SCHED_ADDR_W-2:0];
+    sched_wdata_q <= load.sched_wdata;
+  end
+
   // Schedule RAMs, one per table bank
   logic [BANKS-1:0][BEAT_BITS-1:0] sched_rdata;
   logic sched_pending;
@@ -128,9 +167,9 @@ module cbp_bank_mgr
         .re(tbl.sched_req && tbl.sched_bank == 1'(b)),
         .raddr({tbl.sched_slot, tbl.sched_beat_idx}),
         .rdata(sched_rdata[b]),
-        .we(load.sched_we && load.sched_addr[TBL_SCHED_ADDR_W-1] == 1'(b)),
-        .waddr(load.sched_addr[TBL_SCHED_ADDR_W-2:0]),
-        .wdata(load.sched_wdata)
+        .we(sched_we_q[b]),
+        .waddr(sched_addr_q),
+        .wdata(sched_wdata_q)
     );
   end
 
@@ -179,9 +218,9 @@ module cbp_bank_mgr
         .re(prior.rd_valid[k]),
         .raddr({rd_bank_q, rd_slot_q, prior.rd_word[k]}),
         .rdata(prior_rdata[k]),
-        .we(load.prior_we && load.prior_col_bank == BANK_W'(k)),
-        .waddr(load.prior_addr),
-        .wdata(load.prior_wdata)
+        .we(prior_we_q[k]),
+        .waddr(prior_addr_q),
+        .wdata(prior_wdata_q)
     );
   end
 
@@ -227,9 +266,9 @@ module cbp_bank_mgr
           .re(prior.rd_valid[k]),
           .raddr({rd_bank_q, rd_slot_q, prior.rd_leg[k], prior.rd_word[k]}),
           .rdata(str_rdata[k]),
-          .we(load.str_we && load.str_col_bank == BANK_W'(k)),
-          .waddr(load.str_addr),
-          .wdata(load.str_wdata)
+          .we(str_we_q[k]),
+          .waddr(str_addr_q),
+          .wdata(str_wdata_q)
       );
     end
 
@@ -251,7 +290,7 @@ module cbp_bank_mgr
 
     // Strength beats are covered by the CRC and dropped in this build
     logic unused_str;
-    assign unused_str = ^{load.str_we, load.str_col_bank, load.str_addr, load.str_wdata, prior.rd_leg};
+    assign unused_str = ^{str_we_q, str_addr_q, str_wdata_q, prior.rd_leg};
   end
 
   // Outputs
