@@ -36,6 +36,12 @@ PNR_FLOOR_vn_array :=
 # utilization so the die edge has room for every pin.
 PNR_FLOOR_stream := CORE_UTILIZATION=25
 
+# Runs whose interface inputs come from flops in the wrapper. The bank manager's inputs reach
+# the address pins of its table macros directly, and a port has no clock tree delay to match the
+# macros' clock, so without the flops the hold repair of the clock tree step cannot close them.
+# Inside cbp_top every one of these inputs leaves a flop of the neighbouring unit.
+PNR_WRAP_bank_mgr := --register-inputs
+
 PNR_RTL_FILES = $(addprefix $(CURDIR)/,$(filter %.sv %.v,$(file < $(CURDIR)/rtl/cbp.f)))
 PNR_FLOW = $(MAKE) -C $(PNR_WORK)/$* -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK)/$* \
@@ -47,7 +53,7 @@ PNR_FLOW = $(MAKE) -C $(PNR_WORK)/$* -f $(FLOW_HOME)/Makefile \
 # A run at another lane count starts from scratch, because the flow does not see the define change
 PNR_PREPARE = \
   test "$$(cat $(PNR_WORK)/$*/lanes.txt 2>/dev/null)" = "$(PNR_LANES_$*)" || rm -rf $(PNR_WORK)/$*; \
-  python3 syn/pnr_wrap.py $* $(PNR_WORK)/$*/cbp_$*_flat.sv $(PNR_UNITS_$*) && \
+  python3 syn/pnr_wrap.py $(PNR_WRAP_$*) $* $(PNR_WORK)/$*/cbp_$*_flat.sv $(PNR_UNITS_$*) && \
   echo $(PNR_LANES_$*) > $(PNR_WORK)/$*/lanes.txt
 
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_RUNS)) $(addprefix pnr-synth-,$(PNR_RUNS))

@@ -74,10 +74,11 @@ def unit_header(unit):
     return params, local_params, plain, buses
 
 
-def wrapper(name, units):
+def wrapper(name, units, register_inputs=False):
     """Flat-port module cbp_<name>_flat holding the units side by side, with clk and rst_n shared.
 
-    With more than one unit every other port takes the unit name without cbp_ as a prefix.
+    With more than one unit every other port takes the unit name without cbp_ as a prefix. With
+    register_inputs every interface input is taken from a flop, as it is inside cbp_top.
     """
     ports = ["input logic clk", "input logic rst_n"]
     wrapper_local_params = []
@@ -102,7 +103,9 @@ def wrapper(name, units):
             for direction, signal in modports[modport]:
                 flat = f"{prefix}{port}_{signal}"
                 ports.append(f"{direction} {signals[signal]} {flat}")
-                if direction == "input":
+                if direction == "input" and register_inputs:
+                    body.append(f"  always_ff @(posedge clk) {bus}.{signal} <= {flat};")
+                elif direction == "input":
                     body.append(f"  assign {bus}.{signal} = {flat};")
                 else:
                     body.append(f"  assign {flat} = {bus}.{signal};")
@@ -134,9 +137,11 @@ def main():
     parser.add_argument("name", help="run name, the wrapper is cbp_<name>_flat")
     parser.add_argument("out")
     parser.add_argument("units", nargs="+")
+    parser.add_argument("--register-inputs", action="store_true",
+                        help="drive every interface input of the units from a flop")
     args = parser.parse_args()
     out = Path(args.out)
-    text = wrapper(args.name, args.units)
+    text = wrapper(args.name, args.units, args.register_inputs)
     # an unchanged wrapper keeps its time stamp, so the flow does not synthesize again
     if out.is_file() and out.read_text() == text:
         return
