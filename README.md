@@ -82,7 +82,7 @@ measured it.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| top-level cases, unit testbenches and model tests | all pass | 141 passed, 0 failed in the last instrumented run (model tests, two unit testbenches, 77 cases on the default build and 61 on the minimal build, every soak case on both builds). Each soak case now runs on one build, which leaves 131 runs | `make test` |
+| top-level cases, unit testbenches and model tests | all pass | 132 passed, 0 failed in the last instrumented run, with the cores limited to two (model tests, three unit testbenches, 73 cases on the default build and 55 on the minimal build, each soak case on one build) | `make test` |
 | hard decisions, corrections, status and export against the bit-exact model | match at every iteration | every pass start, finalized hard decision, correction, status beat and export beat of every case is compared | `make test` |
 | converged corrections satisfy He = s | always | checked by the testbench on every converged correction | `make test` |
 | corrections in order, one per syndrome, own sequence number | always | checked on every correction; proved at small size (order and completeness) | `make test`, `make formal` |
