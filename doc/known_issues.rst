@@ -15,18 +15,18 @@ Checks not complete
    * - item
      - state
    * - whole-block timing at 575 MHz
-     - ``make synth`` of the whole block (2,021,482 cells) ran once, before the fixes of its two
-       failing paths, and missed 575 MHz by 321.7 ps at the slow corner before placement. Both
-       paths are fixed in the RTL, and the fixed units were timed on their own, but the whole
-       block has not been synthesized again (``syn/README.rst``, Results and Timing fixes).
+     - ``make synth`` of the whole block missed 575 MHz twice at the slow corner before
+       placement, by 321.7 ps (2,021,482 cells) and then by 278.9 ps (1,646,940 cells), each time
+       on a path that a unit run cannot see, between two kept modules. Both runs' paths are fixed
+       in the RTL. The second fix (the bank manager's registered table writes) has not been timed
+       in the whole block (``syn/README.rst``, Results and Not run).
    * - layout
-     - ``make pnr`` does not pass. Of its eight runs only ``csr`` and ``cn_array`` finished,
-       both clean at both corners. ``iter_ctrl`` and ``stream`` were in detailed routing when
-       work stopped, ``msg_store`` was stopped twice in detailed routing by the machine running
-       out of memory, and ``vn_array`` and ``cfg_loader`` were synthesized only. None of them had
-       failed a check. The bank manager has not been laid out. Since its tables went onto macros
-       and the loader left it, its ``bank_mgr`` run synthesizes to 9,756 cells with 40 macros at
-       2 lanes (``make pnr-synth-bank_mgr``), but it has not been placed or routed.
+     - ``make pnr`` does not pass. Of its eight runs, ``csr``, ``cn_array``, ``iter_ctrl`` and
+       ``msg_store`` are clean at both corners. ``bank_mgr`` missed twice in the clock tree step:
+       the hold repair stopped at the flow's buffer limit with -227.7 ps left at best, on ports
+       whose 87 ps minimum input delay cannot match the run's clock latency (``syn/README.rst``,
+       Not laid out). ``stream`` was in detailed routing when work stopped. ``vn_array`` and
+       ``cfg_loader`` were not run again.
    * - gate-level check at full size
      - ``make gate`` passes on the synthesized top level at 2 lanes. That run predates the
        prior and strength tables on macros and has not been repeated since. The full-size netlist
@@ -102,10 +102,10 @@ Targets
    * - target
      - state
    * - 575 MHz on ASAP7
-     - Missed on the last whole-block run (-321.7 ps before placement, before the fixes of
-       both failing paths). After the fixes the variable-node bank has +217.2 ps at 64 lanes and
-       the array +192.2 ps at 16 lanes, and the two finished layouts are clean, but the whole
-       block has not been timed again.
+     - Missed on the last whole-block run by 278.9 ps before placement, on the loader's write
+       port into the table macros, which is fixed in the RTL and not yet timed as a whole. Four
+       layout runs are clean at both corners. The window front end meets it before placement
+       (+57.7 ps, ``make synth-window``).
    * - median latency of converged decodes at most 350 cycles
      - Met: 119 cycles over 60 decodes of the maximum code at 1 % (case ``latency_max``,
        ``make test``).
