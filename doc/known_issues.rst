@@ -21,11 +21,12 @@ Checks not complete
        in the RTL. The second fix (the bank manager's registered table writes) has not been timed
        in the whole block (``syn/README.rst``, Results and Not run).
    * - layout
-     - ``make pnr`` does not pass. Of its eight runs, ``csr``, ``cn_array``, ``iter_ctrl`` and
-       ``msg_store`` are clean at both corners, and so is ``stream``. ``bank_mgr`` missed twice in the clock tree step:
-       the hold repair stopped at the flow's buffer limit with -227.7 ps left at best, on ports
-       whose 87 ps minimum input delay cannot match the run's clock latency (``syn/README.rst``,
-       Not laid out). ``vn_array`` and ``cfg_loader`` have not been laid out.
+     - ``make pnr`` does not pass. Of its eight runs, ``csr``, ``cn_array``, ``iter_ctrl``,
+       ``msg_store`` and ``stream`` are clean at both corners. ``bank_mgr`` missed twice in the
+       clock tree step: the hold repair stopped at the flow's buffer limit with -227.7 ps left at
+       best, on ports whose 87 ps minimum input delay cannot match the run's clock latency
+       (``syn/README.rst``, Not laid out). ``vn_array`` and ``cfg_loader`` have not been laid
+       out.
    * - gate-level check at full size
      - ``make gate`` passes on the synthesized top level at 2 lanes. That run predates the
        prior and strength tables on macros and has not been repeated since. The full-size netlist
