@@ -70,9 +70,9 @@ bitwuzla, ccache, Python 3 with NumPy, galois and pytest are needed, and `.ci/ru
 pip provide and runs the same command.
 
 The whole of `.ci/run` took 1 h 24 min with the cores limited to two (`taskset -c 0,1`, 155 CPU
-minutes, on a machine that was running layout and synthesis jobs on its other cores): lint 5 min,
-the window front end's tests 15 min, the decoder's tests 23 min, elaboration, coverage and
-proofs 10 min and both mutant tables 31 min.
+minutes, on a machine that was running layout and synthesis jobs on its other cores). Read off
+the log as it ran, lint and the window front end's tests took about 20 minutes, the decoder's
+tests 23, elaboration, coverage and proofs about 9, and both mutant tables about 32.
 
 `make synth` (full block) and `make synth-unit UNIT=<unit>`, `make pnr` and `make gate` run the
 OpenROAD flow on ASAP7 outside CI and are described in `syn/README.rst`.
