@@ -98,7 +98,7 @@ measured it.
 | line and branch coverage of the shipped RTL, both builds | 90 % each, every cover point hit | lines 99.9 % (1,983 of 1,985), branches 99.9 % (775 of 776), 117 of 117 cover points hit, the same with each soak case on one build | `make coverage` |
 | SymbiYosys proofs (order and completeness, deadline decisions, step lengths, bank ownership) | all pass | 4 of 4 pass, the step proof bounded at 64 cycles | `make formal` |
 | mutant table, 30 one-line faults on copies of the RTL | every fault caught or proved equivalent, at most two waived | 24 caught, 5 proved equivalent, 1 waived (m07) | `make mutants` |
-| clock on ASAP7, slow corner, whole block before placement | 575 MHz | missed on the second run: 1,646,940 cells, 240,315 µm², 248 macros, worst setup slack -278.9 ps on 200 write-address pins of the table macros (the loader's write port fanned out to every macro through one buffer), every port path met (inputs +335.1 ps, outputs +614.6 ps), hold +48.8 ps. The first run's two failing paths are gone. The path is fixed in the RTL since (table writes registered in the bank manager), and that RTL has not been timed as a whole | `make synth` |
+| clock on ASAP7, slow corner, whole block before placement | 575 MHz | missed on the third run, on the RTL of this landing: 1,649,340 cells, 240,895 µm², 248 macros, worst setup slack -228.1 ps on 8 endpoints (total -1.8 ns), the bank manager's slot copy fanning out to every table macro, every port path met (inputs +335.1 ps, outputs +614.6 ps), hold +48.8 ps. The fix is described in `syn/README.rst` and not made | `make synth` |
 | layout at 575 MHz, WC and BC corners | routed, no DRC, no negative slack | 5 of 8 runs clean, 0 unrouted nets and 0 DRC each: register file (`csr`, 64 lanes, 2,892 cells: setup +414.0 / +567.3 ps, hold +7.6 / +43.4 ps at WC / BC), check-node array (`cn_array`, 2 lanes, 13,937 cells: setup +260.6 / +807.5 ps, hold +24.5 / +30.2 ps), controller (`iter_ctrl`, 64 lanes, 16,858 cells: setup +59.2 / +402.7 ps, hold +23.5 / +40.0 ps) message store (`msg_store`, 2 lanes, 16,084 cells: setup +277.2 / +506.1 ps, hold +35.9 / +40.9 ps) and stream units (`stream`, 2 lanes, 11,192 cells: setup +91.2 / +432.3 ps, hold +26.9 / +41.2 ps). The bank manager run missed twice in the clock tree step (hold repair stopped at the flow's buffer limit, -227.7 ps left), and the variable-node array and loader runs are not finished (see `syn/README.rst`) | `make pnr` |
 | gate-level check of the top level, from X in Icarus | passes one test, control outputs known after reset | passes at 2 lanes: 185,921-cell netlist, 1,583 cycles from X, 6,183 checks against the model, every control output and register known after reset. Not run again since the prior and strength tables moved onto macros | `make gate` |
 
