@@ -55,7 +55,8 @@ make COVERAGE=1 lint test elab coverage formal mutants
 
 `make lint` checks that every RTL file matches the output of verible-verilog-format (default
 options), then runs Verilator and slang on the default build, the minimal build and a 2-lane
-build. `make test` runs the model's own tests, the unit testbenches and every top-level case
+build of the decoder and on the window front end. Each of the other targets covers the front end
+too, as listed in its section below. `make test` runs the model's own tests, the unit testbenches and every top-level case
 on the builds its definition lists: a directed case on both builds unless the minimal build
 leaves out its feature, and a soak case (`soak_*`) on one build. With `COVERAGE=1` it runs them
 from the coverage-instrumented builds, so `make coverage` only has to merge and report that run
@@ -74,8 +75,8 @@ minutes, on a machine that was running layout and synthesis jobs on its other co
 the log as it ran, lint and the window front end's tests took about 20 minutes, the decoder's
 tests 23, elaboration, coverage and proofs about 9, and both mutant tables about 32.
 
-`make synth` (full block) and `make synth-unit UNIT=<unit>`, `make pnr` and `make gate` run the
-OpenROAD flow on ASAP7 outside CI and are described in `syn/README.rst`.
+`make synth` (full block), `make synth-unit UNIT=<unit>`, `make synth-window`, `make pnr` and
+`make gate` run the OpenROAD flow on ASAP7 outside CI and are described in `syn/README.rst`.
 
 ## Results
 
