@@ -56,7 +56,7 @@ make COVERAGE=1 lint test elab coverage formal mutants
 `make lint` checks that every RTL file matches the output of verible-verilog-format (default
 options), then runs Verilator and slang on the default build, the minimal build and a 2-lane
 build of the decoder and on the window front end. `make test`, `make elab` and `make mutants`
-too, as listed in its section below. `make test` runs the model's own tests, the unit testbenches and every top-level case
+cover the front end as well, and `make coverage` and `make formal` the decoder only. `make test` runs the model's own tests, the unit testbenches and every top-level case
 on the builds its definition lists: a directed case on both builds unless the minimal build
 leaves out its feature, and a soak case (`soak_*`) on one build. With `COVERAGE=1` it runs them
 from the coverage-instrumented builds, so `make coverage` only has to merge and report that run
