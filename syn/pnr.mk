@@ -38,18 +38,29 @@ PNR_LANES_stream := 2
 PNR_LANES_window_csr := 64
 PNR_LANES_window_stream := 2
 
-# Floorplan settings of a run where those of syn/config.mk do not fit
-PNR_FLOOR_csr :=
-PNR_FLOOR_iter_ctrl :=
-PNR_FLOOR_cn_array :=
-PNR_FLOOR_cfg_loader :=
-PNR_FLOOR_bank_mgr :=
-PNR_FLOOR_bank_load :=
-PNR_FLOOR_msg_store :=
-PNR_FLOOR_vn_array :=
+# Flow settings of a run where those of syn/config.mk do not fit
+PNR_SET_csr :=
+PNR_SET_iter_ctrl :=
+PNR_SET_cn_array :=
+PNR_SET_cfg_loader :=
+PNR_SET_bank_mgr :=
+PNR_SET_msg_store :=
+PNR_SET_vn_array :=
+PNR_SET_window_csr :=
 # The stream units at 2 lanes have about 2,500 port bits for 8,600 cells. We lower the
 # utilization so the die edge has room for every pin.
-PNR_FLOOR_stream := CORE_UTILIZATION=25
+PNR_SET_stream := CORE_UTILIZATION=25
+# bank_load: its first run left one macro clock pin on a leaf with a 729 ps slew, because the
+# clock tree groups up to four macro clock pins 56 um apart on one buffer, and its detailed
+# routing grew past 16 GB with 11,359 violations at 41% utilization. Each macro clock pin gets
+# a buffer of its own, and the die has more room for the wires around the 40 macros.
+PNR_SET_bank_load := CORE_UTILIZATION=30 \
+  'CTS_ARGS=-sink_clustering_enable -repair_clock_nets -macro_clustering_size 1 \
+  -macro_clustering_max_diameter 20'
+# window_stream: with the port budget its outputs must not change before 185 ps at BC, and the
+# extracted clock wires after routing make its launching flops see the clock about 15 ps
+# earlier than the estimate the hold repair works on. The repair keeps 40 ps in hand.
+PNR_SET_window_stream := HOLD_SLACK_MARGIN=40
 
 # Runs whose port delays refer to the clock of the neighbouring units (CBP_UNIT_PORTS in
 # syn/constraints.sdc). The runs finished before the budget existed keep the ideal port clock
@@ -76,7 +87,7 @@ PNR_FLOW = $(MAKE) -C $(PNR_WORK)/$* -f $(FLOW_HOME)/Makefile \
   VERILOG_FILES="$(PNR_RTL_FILES) $(PNR_WORK)/$*/cbp_$*_flat.sv" \
   VERILOG_DEFINES="-D CBP_LANES=$(PNR_LANES_$*)" \
   CBP_UNIT_PORTS=$(if $(filter $*,$(PNR_BUDGET_RUNS)),1,0) \
-  NUM_CORES=$(PNR_CORES) $(PNR_FLOOR_$*)
+  NUM_CORES=$(PNR_CORES) $(PNR_SET_$*)
 
 # A run at another lane count starts from scratch, because the flow does not see the define change
 PNR_PREPARE = \
