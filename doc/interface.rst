@@ -51,30 +51,82 @@ Ports
      - in
      - 1
      - synchronous reset, active low
-   * - ``s_axil_aw*``, ``s_axil_w*``, ``s_axil_b*``, ``s_axil_ar*``, ``s_axil_r*``
+   * - ``s_axil_awvalid``, ``s_axil_awaddr``, ``s_axil_awprot``
+     - in
+     - 1, 8, 3
+     - AXI4-Lite write address, ``awprot`` is ignored
+   * - ``s_axil_awready``
+     - out
+     - 1
      - 
+   * - ``s_axil_wvalid``, ``s_axil_wdata``, ``s_axil_wstrb``
+     - in
+     - 1, 32, 4
+     - write data and byte strobes
+   * - ``s_axil_wready``
+     - out
+     - 1
      - 
-     - AXI4-Lite slave, 8-bit address, 32-bit data, ``wstrb``, ``awprot`` and ``arprot`` (ignored)
+   * - ``s_axil_bvalid``, ``s_axil_bresp``
+     - out
+     - 1, 2
+     - write response, ``OKAY`` or ``SLVERR``
+   * - ``s_axil_bready``
+     - in
+     - 1
+     - 
+   * - ``s_axil_arvalid``, ``s_axil_araddr``, ``s_axil_arprot``
+     - in
+     - 1, 8, 3
+     - read address, ``arprot`` is ignored
+   * - ``s_axil_arready``
+     - out
+     - 1
+     - 
+   * - ``s_axil_rvalid``, ``s_axil_rdata``, ``s_axil_rresp``
+     - out
+     - 1, 32, 2
+     - read data and response
+   * - ``s_axil_rready``
+     - in
+     - 1
+     - 
    * - ``irq``
      - out
      - 1
      - level interrupt, high while ``ERROR & IRQ_ENABLE`` is nonzero
-   * - ``s_cfg_tvalid``, ``s_cfg_tready``, ``s_cfg_tdata``, ``s_cfg_tlast``
-     - in/out
-     - 64
+   * - ``s_cfg_tvalid``, ``s_cfg_tdata``, ``s_cfg_tlast``
+     - in
+     - 1, 64, 1
      - configuration stream, one table image per packet
-   * - ``s_syn_tvalid``, ``s_syn_tready``, ``s_syn_tdata``, ``s_syn_tlast``, ``s_syn_tuser``
-     - in/out
-     - 64, 17
+   * - ``s_cfg_tready``
+     - out
+     - 1
+     - 
+   * - ``s_syn_tvalid``, ``s_syn_tdata``, ``s_syn_tlast``, ``s_syn_tuser``
+     - in
+     - 1, 64, 1, 17
      - syndrome stream, 12 beats per syndrome, ``tuser = {slot, seq[15:0]}``
-   * - ``m_cor_tvalid``, ``m_cor_tready``, ``m_cor_tdata``, ``m_cor_tlast``, ``m_cor_tuser``
-     - out/in
-     - 64, 17
+   * - ``s_syn_tready``
+     - out
+     - 1
+     - 
+   * - ``m_cor_tvalid``, ``m_cor_tdata``, ``m_cor_tlast``, ``m_cor_tuser``
+     - out
+     - 1, 64, 1, 17
      - correction stream, 24 correction beats and one status beat, ``tuser = {status, seq[15:0]}``
-   * - ``m_post_tvalid``, ``m_post_tready``, ``m_post_tdata``, ``m_post_tlast``, ``m_post_tuser``
-     - out/in
-     - 64, 16
+   * - ``m_cor_tready``
+     - in
+     - 1
+     - 
+   * - ``m_post_tvalid``, ``m_post_tdata``, ``m_post_tlast``, ``m_post_tuser``
+     - out
+     - 1, 64, 1, 16
      - posterior export stream, 216 beats per decode, ``tuser = seq[15:0]``
+   * - ``m_post_tready``
+     - in
+     - 1
+     - 
 
 Build parameters
 ~~~~~~~~~~~~~~~~
@@ -121,7 +173,7 @@ read-only register has no effect.
    * - 0x04
      - ``CAPABILITY``
      - RO
-     - build
+     - see below
      - [0] RELAY, [1] POSTERIOR_EXPORT, [7:4] maximum LEGS (8 or 1), [15:8] maximum Z (64),
        [20:16] maximum NB (24), [27:24] maximum MB (12)
    * - 0x08
@@ -134,10 +186,10 @@ read-only register has no effect.
      - ``STATUS``
      - RO
      - 0
-     - [0] ACTIVE_BANK, [1] LOADING, [2] HOLD_OFF (the inactive bank is referenced by a queued or
-       decoding syndrome, so the configuration stream is held off), [3] BUSY (a
-       syndrome is being decoded or its result waits for the egress), [4] QUEUED (a complete
-       syndrome waits in the ingress), [8] bank 0 slot 0 valid, [9] bank 0 slot 1 valid,
+     - [0] ACTIVE_BANK, [1] LOADING (a load is in progress), [2] HOLD_OFF (the inactive bank
+       is referenced by a queued or decoding syndrome, so the configuration stream is held off),
+       [3] BUSY (a syndrome is being decoded or its result waits for the egress), [4] QUEUED (a
+       complete syndrome waits in the ingress), [8] bank 0 slot 0 valid, [9] bank 0 slot 1 valid,
        [10] bank 1 slot 0 valid, [11] bank 1 slot 1 valid
    * - 0x10
      - ``ERROR``
@@ -254,9 +306,13 @@ read-only register has no effect.
      - 0
      - sum of the ITERATIONS fields of all finished decodes
 
-Counters are 32 bits and saturate at 0xFFFFFFFF. A read returns the value before any increment
-in the cycle of its address handshake. ``CLEAR_COUNTERS`` wins over an increment in the same
-cycle, and that increment is lost.
+``CAPABILITY`` reads 0x0C184083 in the default build and 0x0C184010 in the minimal build.
+
+A read returns the value its register holds in the cycle its address is accepted. A write that
+takes effect in that cycle, or a counter increment in that cycle, is seen only by later reads.
+
+Counters are 32 bits and saturate at 0xFFFFFFFF. ``CLEAR_COUNTERS`` wins over an increment in
+the same cycle, and that increment is lost.
 
 Writes to ``BUDGET``, ``QUEUE_SHARE``, ``ITER_FIRST``, ``ITER_NEXT``, ``LEGS``, ``SOLUTIONS``
 and ``ALPHA`` are stored with the clamping given above and read back as stored. They never
@@ -265,9 +321,8 @@ captures all seven settings in the cycle its last beat is accepted and its decod
 copy. A write and a last beat in the same cycle: the syndrome captures the old value.
 
 A register write takes effect in the cycle its ``B`` response becomes valid. The write address
-and write data channels may be presented in either order. A read and a write in the same cycle
-to the same register: the read returns the value before the write. Write-1-to-clear of an
-``ERROR`` bit in the cycle that bit is set again: the bit stays set.
+and write data channels may be presented in either order. Write-1-to-clear of an ``ERROR`` bit
+in the cycle that bit is set again leaves the bit set.
 
 
 Syndrome stream
@@ -303,15 +358,17 @@ decoding in the deadline rule.
 
 A syndrome whose sequence number is not the previous packet's plus one (modulo 2^16) has
 SEQ_GAP set in its status beat and is decoded normally. The first packet after reset is never
-flagged. Every packet, rejected or not, sets the previous sequence number.
+flagged. Every packet, rejected or not, sets the previous sequence number and can be flagged,
+so a rejected packet's status beat may carry SEQ_GAP as well.
 
 A syndrome is all zero when no bit of a block row below ``MB`` in a lane below ``Z`` of its bound
 slot is set. Its correction is zero with CONVERGED set, zero legs, zero iterations and zero
 weight, and it has no export. Rejection takes precedence over all zero.
 
 The ingress holds one complete syndrome. ``s_syn_tready`` is high except while a complete
-syndrome waits for its decode to start and while in reset. The waiting syndrome leaves at its
-decode start ``d0`` and ``s_syn_tready`` is high again from cycle ``d0 + 1``.
+syndrome waits for its decode to start and while in reset. A syndrome waits from the cycle after
+its last beat is accepted up to and including its decode start ``d0``, and ``STATUS.QUEUED`` is
+set in exactly those cycles. ``s_syn_tready`` is high again from cycle ``d0 + 1``.
 
 The age of a syndrome in cycle ``x`` is ``x − a``, where ``a`` is the cycle its last beat was
 accepted. Ages saturate at 65535 and never wrap.
@@ -603,7 +660,7 @@ Decode flow
 Decode start. A syndrome at the head of the queue starts its decode in cycle
 ``d0 = max(a + 1, h_prev + 1)``, where ``h_prev`` is the cycle the previous result was handed to
 the egress (none after reset or when the decoder was idle). An all-zero or rejected syndrome is
-not decoded. Its result is ready in cycle ``d0 + 1``.
+not decoded. Its result is handed to the egress in cycle ``h = max(d0 + 1, egress free)``.
 
 Any other syndrome runs the opening check-node pass (``t = 1``, checking ``hd(0)``) and then
 iterations. Iteration ``t`` is variable-node pass ``t`` followed by check-node pass ``t + 1``, which
@@ -760,10 +817,10 @@ the decode's own 25 beats, and the 25 beats of one correction queued behind it, 
 arrived as early as one cycle after this syndrome. With ``m_cor_tready`` held high the last
 correction beat therefore leaves at most BUDGET cycles after the last syndrome beat, for every
 BUDGET of at least RESERVE. A smaller BUDGET gives ``C = 0``, and the correction then leaves as
-early as the pipeline allows, which can be later than BUDGET (an all-zero syndrome needs 28
-cycles). With the
-default settings a decoder that is idle when the syndrome arrives runs at least 18 iterations
-of 56 cycles before the cut-off.
+early as the pipeline allows, which can be later than BUDGET. For example, an all-zero
+syndrome that finds the decoder idle starts at ``d0 = a + 1``, is handed over at ``a + 2`` and
+has its last correction beat accepted at age 27. With the default settings a decoder that is
+idle when the syndrome arrives runs at least 18 iterations of 56 cycles before the cut-off.
 
 
 Bank swap and loading
@@ -777,7 +834,9 @@ bank active from the next cycle.
 A load is in progress from the cycle its first beat is accepted until its code is final.
 ``s_cfg_tready`` is low while the inactive bank is referenced by the queued syndrome or the
 decode in flight (HOLD_OFF), for up to 8 cycles after a ``tlast`` while the checks finish, and
-in reset. It is high otherwise. A reference ends when the decode hands its result to the egress.
+in reset. It is high otherwise. A syndrome refers to its bank from the cycle after its last beat
+is accepted up to and including the cycle ``h`` in which its result is handed to the egress.
+``STATUS.HOLD_OFF`` is set in every cycle in which the inactive bank is referred to.
 Results never read a table after their handoff, so a slot can be reloaded while its last
 correction and export are still leaving. ``s_cfg_tready`` rises in the cycle after the handoff
 that ends the last reference. A configuration image whose first beat waits at the held-off port
