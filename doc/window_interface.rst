@@ -361,14 +361,14 @@ becomes valid. A read returns the value of its register in the cycle after its a
 accepted. If a write to the same register takes effect in that cycle, the read returns the value
 before the write.
 
-Registers marked G (geometry) accept a write only while ``ENABLED`` and ``CHECKING`` are clear,
-the block is idle and no round is in the ring. Otherwise the write is ignored, gets ``OKAY`` and
-sets ``ERROR.WRITE_REFUSED``. The block is idle when no window packet or flush packet is being
-sent, no window is in flight, no correction is being stored or applied and no commit packet waits
-or is being sent.
-The block is not idle after reset until the flush packet has been sent (see Reset), and a
-correction that is drained does not make it busy. A round whose first beat has been accepted and
-whose rows are not all in the ring yet counts as a round in the ring here. A refused write sets the flag whatever its byte strobes.
+Registers marked G (geometry) are read-write and read back as written, but they accept a write only
+while ``ENABLED`` and ``CHECKING`` are clear, the block is idle and no round is in the ring.
+Otherwise the write is ignored, gets ``OKAY`` and sets ``ERROR.WRITE_REFUSED``. The block is idle
+when no window packet or flush packet is being sent, no window is in flight, no correction is being
+stored or applied and no commit packet waits or is being sent. The block is not idle after reset
+until the flush packet has been sent (see Reset), and a correction that is drained does not make it
+busy. A round whose first beat has been accepted and whose rows are not all in the ring yet counts
+as a round in the ring here. A refused write sets the flag whatever its byte strobes.
 
 .. list-table::
    :header-rows: 1
@@ -556,19 +556,22 @@ every step until the ring is full, and from then on ``s_rnd`` stalls.
 Reset
 -----
 
-Reset clears every register and counter, the ring, the stored outcomes, the experiment state,
-the windows in flight, the correction buffers and the commit packet. While ``rst_n`` is low no
-port accepts a transfer (every ready low) and no output is valid, and ``irq`` is low.
+Reset returns every register to its reset value and clears every counter, the ring, the stored
+outcomes, the experiment state, the windows in flight, the correction buffers and the commit packet.
+While ``rst_n`` is low no port accepts a transfer (every ready low) and no output is valid, and
+``irq`` is low. In the first cycle after ``rst_n`` rises ``s_cor_tready`` is high, and no round beat
+is accepted because reset clears ENABLE.
 
 The decoder may not have been reset with the front end. It may hold part of a syndrome packet and
-still return corrections of windows sent before the reset, whose sequence numbers the new
-windows would reuse. So after reset the front end first sends one flush packet, 12 zero beats
-with sequence number 0 and slot 0, which ends any partial packet in the decoder. It then drains
-every correction until ``TIMEOUT`` cycles after the flush packet's last beat was accepted
-(``STATUS.DRAINING``), counting each in ``CNT_DRAINED`` without a flag. A correction that starts
-in the drain is drained to its ``tlast``. Windows are sent only after the drain. The flush
-packet is sent whether the block is enabled or not, and rounds may be admitted during the
-drain.
+still return corrections of windows sent before the reset, whose sequence numbers the new windows
+would reuse. So after reset the front end first sends one flush packet, 12 zero beats with sequence
+number 0 and slot 0, which ends any partial packet in the decoder. It then drains every correction
+until ``TIMEOUT`` cycles after the flush packet's last beat was accepted (``STATUS.DRAINING``),
+counting each in ``CNT_DRAINED`` without a flag. The flush packet is not a window packet. It does
+not count in ``CNT_WINDOWS`` and does not move ``NEXT_SEQ``, so the first window after reset takes
+sequence number 1. A correction that starts in the drain is drained to its ``tlast``. Windows are
+sent only after the drain. The flush packet is sent whether the block is enabled or not, and rounds
+may be admitted during the drain.
 
 Requests that meet
 ------------------
