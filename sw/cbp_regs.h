@@ -50,6 +50,8 @@
 #define CBP_COUNTER_RESET         0x00000000u
 
 /* CAPABILITY */
+#define CBP_CAPABILITY_DEFAULT          0x0C184083u
+#define CBP_CAPABILITY_MINIMAL          0x0C184010u
 #define CBP_CAP_RELAY_SHIFT             0u
 #define CBP_CAP_RELAY_MASK              0x00000001u
 #define CBP_CAP_POSTERIOR_EXPORT_SHIFT  1u
@@ -146,9 +148,62 @@
 #define CBP_TBL_EMPTY             15u
 
 /* Configuration image */
-#define CBP_IMAGE_MAGIC           0xCB50u
-#define CBP_IMAGE_BEATS           989u
-#define CBP_IMAGE_TRAILER_BEAT    988u
+#define CBP_IMAGE_MAGIC               0xCB50u
+#define CBP_IMAGE_BEATS               989u
+#define CBP_IMAGE_HEADER_BEAT         0u
+#define CBP_IMAGE_COLMAP_BEAT         1u
+#define CBP_IMAGE_ORDER_BEAT          4u
+#define CBP_IMAGE_PRIOR_BEAT          28u
+#define CBP_IMAGE_STRENGTH_BEAT       220u
+#define CBP_IMAGE_STRENGTH_LEG_BEATS  96u
+#define CBP_IMAGE_TRAILER_BEAT        988u
+
+/* Image header (beat 0, 64-bit) */
+#define CBP_HDR_MAGIC_SHIFT       0u
+#define CBP_HDR_MAGIC_MASK        0x000000000000FFFFull
+#define CBP_HDR_SLOT_SHIFT        16u
+#define CBP_HDR_SLOT_MASK         0x0000000000010000ull
+#define CBP_HDR_Z_SHIFT           17u
+#define CBP_HDR_Z_MASK            0x0000000000FE0000ull
+#define CBP_HDR_MB_SHIFT          24u
+#define CBP_HDR_MB_MASK           0x000000000F000000ull
+#define CBP_HDR_NB_SHIFT          28u
+#define CBP_HDR_NB_MASK           0x00000001F0000000ull
+#define CBP_HDR_NNZ_SHIFT         33u
+#define CBP_HDR_NNZ_MASK          0x000000FE00000000ull
+#define CBP_HDR_BEATS_SHIFT       40u
+#define CBP_HDR_BEATS_MASK        0x00000F0000000000ull
+
+/* Column map byte of one column */
+#define CBP_COLMAP_BANK_SHIFT     0u
+#define CBP_COLMAP_BANK_MASK      0x07u
+#define CBP_COLMAP_WORD_SHIFT     3u
+#define CBP_COLMAP_WORD_MASK      0x18u
+
+/* Ordering entry, four 16-bit entries per image beat */
+#define CBP_ORDER_SHIFT_SHIFT       0u
+#define CBP_ORDER_SHIFT_MASK        0x003Fu
+#define CBP_ORDER_COLUMN_SHIFT      6u
+#define CBP_ORDER_COLUMN_MASK       0x07C0u
+#define CBP_ORDER_ROW_SHIFT         11u
+#define CBP_ORDER_ROW_MASK          0x7800u
+#define CBP_ORDER_PAD               0x8000u
+#define CBP_ORDER_ENTRIES           96u
+#define CBP_ORDER_ENTRIES_PER_BEAT  8u
+
+/* Trailer */
+#define CBP_TRAILER_CRC_MASK      0x00000000FFFFFFFFull
+
+/* Stream sizes in 64-bit beats */
+#define CBP_SYN_BEATS              12u
+#define CBP_COR_BEATS              25u
+#define CBP_POST_BEATS             216u
+#define CBP_POST_BEATS_PER_COLUMN  9u
+
+/* tuser of the syndrome and correction streams */
+#define CBP_TUSER_SEQ_MASK        0x0FFFFu
+#define CBP_SYN_TUSER_SLOT        0x10000u
+#define CBP_COR_TUSER_STATUS      0x10000u
 
 /* Correction status beat fields (64-bit) */
 #define CBP_ST_SEQ_SHIFT          0u
