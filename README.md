@@ -28,7 +28,7 @@ messages per cycle, and it returns a correction within a hard deadline for every
 - Memory strengths and up to eight relay legs (build option `RELAY`).
 - Posterior export stream (build option `POSTERIOR_EXPORT`).
 - Deadline controller: a correction leaves within `BUDGET` cycles (1,150 by default) of the
-  last syndrome beat while the output is ready.
+  last syndrome beat while the output is ready, for any `BUDGET` of at least 64 cycles.
 
 The specification is [doc/interface.rst](doc/interface.rst), the microarchitecture is
 [doc/architecture.rst](doc/architecture.rst) and the design review is
@@ -70,15 +70,15 @@ lists what runs on which build. Verilator 5, slang, Verible, Yosys with read_sla
 bitwuzla, ccache, Python 3 with NumPy, galois and pytest are needed, and `.ci/run` installs what apt and
 pip provide and runs the same command.
 
-The last `.ci/run` with the cores limited to two (`taskset -c 0,1`, with layout runs on the other
-cores) took 42 minutes for lint and the tests of both blocks (instrumented), and 8 more for
-elaboration, coverage and the eight proofs. The decoder's mutant table ended 1 h 26 min after
-the start (24 killed, 6 proved equivalent or waived), and the front end's table was running
-when this was written, so the whole run comes to about 1 h 35 min, above the 90 minutes we aim
-at. The mutant builds are the largest part. Splitting Verilator's C++
-output into a fixed number of files lets ccache reuse the files that a mutant does not touch,
-which took the decoder's table from about 86 to 57 CPU minutes in a separate measurement, but
-that change is not in this landing.
+The last `.ci/run` with the cores limited to two (`taskset -c 0,1`, with layout runs on the
+other cores) took 42 minutes for lint and the tests of both blocks (instrumented), and 8 more
+for elaboration, coverage and the eight proofs. The decoder's mutant table ended 1 h 26 min
+after the start (24 killed, 6 proved equivalent or waived), and the front end's table was
+running when this was written, so the whole run is expected to take about 1 h 35 min, more than
+three times the half hour we aim at. The mutant builds are the largest part. Splitting
+Verilator's C++ output into a fixed number of files lets ccache reuse the files that a mutant
+does not touch, which took the decoder's table from about 86 to 57 CPU minutes in a separate
+measurement, but that change is not in this landing.
 
 `make synth` (full block), `make synth-unit UNIT=<unit>`, `make synth-window`, `make pnr`,
 `make gate` and `make gate-window` run the OpenROAD flow on ASAP7 outside CI and are described
