@@ -243,13 +243,20 @@ A taken correction is stored whole. At its ``tlast``, its window is committed as
 correction is not exactly 25 beats long (``ERROR.MALFORMED``) or its REJECTED bit is set
 (``ERROR.REJECTED``). Otherwise it is applied as below.
 
-Each window in flight has a timer that starts at its last syndrome beat. If no correction has
-been taken for the oldest window in flight that has none within ``TIMEOUT`` cycles of that beat,
-the window is committed as lost (``ERROR.TIMEOUT``, ``CNT_TIMEOUT``). A correction whose first beat is
-accepted exactly ``TIMEOUT`` cycles after the last syndrome beat is still taken. A correction
-that arrives after its window was lost matches no window and is drained. The timers and the
-post-reset drain compare with ``TIMEOUT`` as it reads in each cycle, so a write to it also applies
-to the windows already in flight and to a drain under way.
+Each window in flight has a timer that starts at its last syndrome beat. If no correction has been
+taken for the oldest window in flight that has none within ``TIMEOUT`` cycles of that beat, the
+window is committed as lost (``ERROR.TIMEOUT``, ``CNT_TIMEOUT``). A correction whose first beat is
+accepted exactly ``TIMEOUT`` cycles after the last syndrome beat is still taken. A correction that
+arrives after its window was lost matches no window and is drained. The timers and the post-reset
+drain compare with ``TIMEOUT`` as it reads in each cycle, so a write to it also applies to the
+windows already in flight and to a drain under way.
+
+The time-out and the post-reset drain rely on the decoder's deadline. Because ``s_cor_tready`` stays
+high, the decoder ends every correction within its ``BUDGET`` cycles of the packet's last beat.
+``TIMEOUT`` must therefore be at least the decoder's ``BUDGET``, or windows that the decoder answers
+in time can be lost and stale corrections can outlast the drain. The floor of 1,200 covers the
+decoder's default ``BUDGET`` of 1,150, and a host that raises ``BUDGET`` must raise ``TIMEOUT`` with
+it.
 
 Commit tables
 -------------
