@@ -259,7 +259,7 @@ read-only register has no effect.
      - ``CNT_SYNDROMES``
      - RO
      - 0
-     - syndromes whose last beat was accepted
+     - syndrome packets whose last beat was accepted, rejected ones included
    * - 0x44
      - ``CNT_CORRECTIONS``
      - RO
