@@ -147,6 +147,10 @@ Build parameters
 
 The minimal build sets both to 0. The port list is the same in both builds.
 
+The define ``CBP_LANES`` (64 unless set, a power of two) builds fewer lanes per slot. We use
+it only for layout and the gate-level check, and the product is the 64-lane build. In a
+reduced build ``CAPABILITY[15:8]`` reads the lane count.
+
 
 Registers
 ---------
