@@ -368,14 +368,14 @@ becomes valid. A read returns the value of its register in the cycle after its a
 accepted. If a write to the same register takes effect in that cycle, the read returns the value
 before the write.
 
-Registers marked G (geometry) are read-write and read back as written, but they accept a write only
-while ``ENABLED`` and ``CHECKING`` are clear, the block is idle and no round is in the ring.
-Otherwise the write is ignored, gets ``OKAY`` and sets ``ERROR.WRITE_REFUSED``. The block is idle
-when no window packet or flush packet is being sent, no window is in flight, no correction is being
-stored or applied and no commit packet waits or is being sent. The block is not idle after reset
-until the flush packet has been sent (see Reset), and a correction that is drained does not make it
-busy. A round whose first beat has been accepted and whose rows are not all in the ring yet counts
-as a round in the ring here. A refused write sets the flag whatever its byte strobes.
+Registers marked G (geometry) are read-write, but they accept a write only while ``ENABLED`` and
+``CHECKING`` are clear, the block is idle and no round is in the ring. Otherwise the write is
+ignored, gets ``OKAY`` and sets ``ERROR.WRITE_REFUSED``. The block is idle when no window packet or
+flush packet is being sent, no window is in flight, no correction is being stored or applied and no
+commit packet waits or is being sent. The block is not idle after reset until the flush packet has
+been sent (see Reset), and a correction that is drained does not make it busy. A round whose first
+beat has been accepted and whose rows are not all in the ring yet counts as a round in the ring
+here. A refused write sets the flag whatever its byte strobes.
 
 .. list-table::
    :header-rows: 1
