@@ -213,10 +213,11 @@ window packets at their last beat. ``NEXT_SEQ`` moves on when a window is chosen
 before its first beat, so while a window packet is being sent it already reads the number after
 that packet's.
 
-``BASE_X`` and ``BASE_Z`` read ``b`` less the first round of the experiment. After the final
-commit of an experiment they read one past its final round until the first beat of the next
-experiment's first round. The base round of a type with ``RB = 0`` follows the admitted rounds,
-so its register reads the number of rounds admitted in the experiment.
+``BASE_X`` and ``BASE_Z`` read ``b`` less the first round of the experiment, modulo 2^24 like every
+round number at the ports. After the final commit of an experiment they read one past its final
+round until the first beat of the next experiment's first round. The base round of a type with ``RB
+= 0`` follows the admitted rounds, so its register reads the number of rounds admitted in the
+experiment.
 
 The commit of a window covers ``K`` rounds, ``K = min(C, F − b + 1)`` when the final round is
 known and ``K = C`` otherwise. Its commit is final when ``b + K − 1 = F``.
