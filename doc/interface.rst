@@ -372,7 +372,7 @@ weight, and it has no export. Rejection takes precedence over all zero.
 The ingress holds one complete syndrome. ``s_syn_tready`` is high except while a complete
 syndrome waits for its decode to start and while in reset. A syndrome waits from the cycle after
 its last beat is accepted up to and including its decode start ``d0``, and ``STATUS.QUEUED`` is
-set in exactly those cycles. ``s_syn_tready`` is high again from cycle ``d0 + 1``.
+set in those cycles. ``s_syn_tready`` is high again from cycle ``d0 + 1``.
 
 The age of a syndrome in cycle ``x`` is ``x − a``, where ``a`` is the cycle its last beat was
 accepted. Ages saturate at 65535 and never wrap.

@@ -215,8 +215,8 @@ that packet's.
 
 ``BASE_X`` and ``BASE_Z`` read ``b`` less the first round of the experiment, modulo 2^24 like every
 round number at the ports. After the final commit of an experiment they read one past its final
-round until the first beat of the next experiment's first round. The base round of a type with ``RB
-= 0`` follows the admitted rounds, so its register reads the number of rounds admitted in the
+round until the first beat of the next experiment's first round. The base round of a type with
+``RB = 0`` follows the admitted rounds, so its register reads the number of rounds admitted in the
 experiment.
 
 The commit of a window covers ``K`` rounds, ``K = min(C, F − b + 1)`` when the final round is
