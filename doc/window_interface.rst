@@ -581,6 +581,17 @@ sequence number 1. A correction that starts in the drain is drained to its ``tla
 sent only after the drain. The flush packet is sent whether the block is enabled or not, and rounds
 may be admitted during the drain.
 
+A reset of the decoder alone drops the packets it holds and the correction it is sending, and it
+leaves every decoder slot invalid. A window whose packet was dropped gets no correction and is
+committed as lost, at its time-out or when the correction of a later window arrives. Every later
+packet, including the remaining beats of a packet cut by the reset, comes back as a rejected
+correction until the host has loaded the window codes again and swapped them in, so those windows
+are lost too. A correction cut by the reset has no ``tlast``, and the front end takes the next
+correction's beats as its continuation, so that window is lost as MALFORMED and the next one at its
+time-out or by a skip. To avoid these losses the host disables the front end and waits for
+``STATUS.IDLE`` before it resets the decoder, then reloads the window codes and enables the front
+end again.
+
 Requests that meet
 ------------------
 
