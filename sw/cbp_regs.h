@@ -194,9 +194,10 @@
 /* Trailer */
 #define CBP_TRAILER_CRC_MASK      0x00000000FFFFFFFFull
 
-/* Stream sizes in 64-bit beats */
+/* Stream beats */
 #define CBP_SYN_BEATS              12u
-#define CBP_COR_BEATS              25u
+#define CBP_COR_BEATS              24u
+#define CBP_COR_STATUS_BEAT        24u
 #define CBP_POST_BEATS             216u
 #define CBP_POST_BEATS_PER_COLUMN  9u
 

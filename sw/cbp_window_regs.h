@@ -142,11 +142,12 @@
 #define CBP_WINDOW_RND_FIRST              0x1u
 #define CBP_WINDOW_RND_FINAL              0x2u
 
-/* tuser of the syndrome and commit streams, commit packet length */
+/* Syndrome and commit streams */
 #define CBP_WINDOW_SYN_TUSER_SEQ_MASK     0x0FFFFu
 #define CBP_WINDOW_SYN_TUSER_SLOT         0x10000u
+#define CBP_WINDOW_COMMIT_FRAME_BEATS     24u
+#define CBP_WINDOW_COMMIT_STATUS_BEAT     24u
 #define CBP_WINDOW_COMMIT_TUSER_STATUS    0x1u
-#define CBP_WINDOW_COMMIT_BEATS           25u
 
 /* Commit status beat fields (64-bit) */
 #define CBP_WINDOW_ST_SEQ_SHIFT           0u
