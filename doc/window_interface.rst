@@ -567,8 +567,9 @@ Reset
 Reset returns every register to its reset value and clears every counter, the ring, the stored
 outcomes, the experiment state, the windows in flight, the correction buffers and the commit packet.
 While ``rst_n`` is low no port accepts a transfer (every ready low) and no output is valid, and
-``irq`` is low. In the first cycle after ``rst_n`` rises ``s_cor_tready`` is high, and no round beat
-is accepted because reset clears ENABLE.
+``irq`` is low. In the first cycle after ``rst_n`` rises ``s_axil_awready``, ``s_axil_wready``,
+``s_axil_arready`` and ``s_cor_tready`` are high, and no round beat is accepted because reset
+clears ENABLE.
 
 The decoder may not have been reset with the front end. It may hold part of a syndrome packet and
 still return corrections of windows sent before the reset, whose sequence numbers the new windows

@@ -253,6 +253,16 @@ module tb_window_host
                   first,
                   tb_pkg::first_cycle
                   ));
+    tb_pkg::check(
+        tb_pkg::first_cycle_moves[tb_pkg::FIRST_AW] &&
+                  tb_pkg::first_cycle_moves[tb_pkg::FIRST_W] &&
+                  tb_pkg::first_cycle_moves[tb_pkg::FIRST_AR] &&
+                  tb_pkg::first_cycle_moves[tb_pkg::FIRST_COR_READY],
+        $sformatf(
+        "segment %0d: first cycle after reset moved only %b (cor_ready at 5, ar, w, aw)",
+        segment,
+        tb_pkg::first_cycle_moves
+        ));
   endtask
 
   function automatic int type_of(input string token);
