@@ -339,7 +339,9 @@ Each property was checked against a fault planted in a copy of the repository. T
 is a bounded run from reset with abc bmc3 and without the helper invariants, and a failing step
 is a real counterexample. The two faults that need a long run before they show were run with the
 settings narrowed to ``W = 2``, ``C = 1``, ``RB ≤ 1``, ``LEN = 0`` and ``TIMEOUT = 1`` to get
-deeper in the time. A k-induction proof that fails on such a copy shows only that the proof no
+deeper in the time. These runs have no make target. Each was ``sby`` started by hand on a
+patched copy of the repository with the proof's ``.sby`` file, and their depths and times are
+those of that one run. A k-induction proof that fails on such a copy shows only that the proof no
 longer closes, not that the fault is reachable. The simulation side binds only
 ``cbp_window_top_chk`` (``cbp_window_commit_chk`` for the ready property), so the first
 assertion to fire is the one under test.

@@ -514,7 +514,7 @@ the export-heavy runs and the minimal build gets four. The results above are fro
 both builds, before the split.
 
 Each case runs in at most two minutes on one core. In the instrumented run of both builds
-(the Verilator ``cpu`` line in ``build/cov/tb/logs``) the longest were ``soak_stall_102`` on
+(``make coverage``, the Verilator ``cpu`` line in ``build/cov/tb/logs``) the longest were ``soak_stall_102`` on
 the minimal build (81 s) and ``soak_long_stall_201`` on the default build (69 s), and only
 ``reset_sweep_relay`` (107 s) took longer. The testbench's wait at the end of
 a batch scans every expected line in every cycle, so a run slows down as it grows, and the
