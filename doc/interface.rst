@@ -149,7 +149,8 @@ The minimal build sets both to 0. The port list is the same in both builds.
 
 The define ``CBP_LANES`` (64 unless set, a power of two) builds fewer lanes per slot. We use
 it only for layout and the gate-level check, and the product is the 64-lane build. In a
-reduced build ``CAPABILITY[15:8]`` reads the lane count.
+reduced build ``CAPABILITY[15:8]`` reads the lane count, and the loader refuses an image whose
+Z exceeds it with code RANGE, as it refuses Z above 64 in the product.
 
 
 Registers
