@@ -52,10 +52,12 @@ PNR_SET_window_csr :=
 PNR_SET_stream := CORE_UTILIZATION=25
 # bank_load: its first run left one macro clock pin on a leaf with a 729 ps slew, because the
 # clock tree groups up to four macro clock pins 56 um apart on one buffer, and its detailed
-# routing grew past 16 GB with 11,359 violations at 41% utilization. Each macro clock pin gets
-# a buffer of its own, and the die has more room for the wires around the 40 macros.
+# routing grew past 16 GB with 11,359 violations at 41% utilization. A clock buffer now drives
+# at most two macro clock pins within 20 um, and the die has more room for the wires around the
+# 40 macros. One pin per buffer crashes the clock tree step of this OpenROAD (signal 11, no
+# macro cluster found).
 PNR_SET_bank_load := CORE_UTILIZATION=30 \
-  'CTS_ARGS=-sink_clustering_enable -repair_clock_nets -macro_clustering_size 1 \
+  'CTS_ARGS=-sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 \
   -macro_clustering_max_diameter 20'
 # window_stream: with the port budget its outputs must not change before 185 ps at BC, and the
 # extracted clock wires after routing make its launching flops see the clock about 15 ps
