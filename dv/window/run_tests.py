@@ -116,6 +116,13 @@ def host_line(segment, command):
     name, args = command[0], command[1:]
     if name in ("write", "write_err"):
         fields = [hex32(args[0]), hex32(args[1])]
+    elif name == "write_strobe":
+        fields = [hex32(a) for a in args[:3]]
+    elif name == "burst":
+        gaps, writes, reads = args[0], args[1], args[2]
+        fields = [str(int(g)) for g in gaps] + [str(len(writes)), str(len(reads))]
+        for request in writes + reads:
+            fields += [hex32(a) for a in request]
     elif name == "read":
         fields = [hex32(a) for a in args[:3]]
     elif name == "read_err":
@@ -153,6 +160,8 @@ def point_fields(at):
             return [stream, str(kind_of(at[stream])), str(at["index"]), str(at["beat"])]
     if "after_reset" in at:
         return ["after", str(at["after_reset"])]
+    if "host" in at:
+        return ["host", str(at["host"]), str(at["plus"])]
     raise ValueError(f"unknown reset point {at}")
 
 

@@ -71,6 +71,12 @@ ID_VALUE = 0x43425731
 GEOMETRY_RESET = 0x00401112
 MODES_RESET = 0x20
 
+# bits that the geometry registers and a table entry keep, and their values after reset
+GEOMETRY_FIELDS = 0x007F77FF
+MODES_FIELDS = 0x3F
+TABLE_LEN_FIELDS = 0x7F7F
+ENTRY_FIELDS = 0x1FFFFF
+
 ERROR_BITS = {
     "ENABLE_REFUSED": 0,
     "WRITE_REFUSED": 1,
@@ -115,6 +121,39 @@ LOST_FLAG = {"timeout": "TIMEOUT", "skipped": "SKIPPED", "rejected": "REJECTED",
 
 KIND_BOUNDARY = 0
 KIND_FRAME = 1
+
+
+def table_address(kind, index):
+    return TABLE_BASE[kind] + 4 * index
+
+
+def listed(addr):
+    """True for an offset of the register map, which gets OKAY."""
+    if addr % 4:
+        return False
+    if addr in REG.values():
+        return True
+    return any(TABLE_BASE[t] <= addr < table_address(t, TABLE_MAX) for t in TYPES)
+
+
+def geometry_registers():
+    """Offset, kept bits and reset value of every register marked G."""
+    regs = {REG["GEOMETRY"]: (GEOMETRY_FIELDS, GEOMETRY_RESET), REG["MODES"]: (MODES_FIELDS, MODES_RESET),
+            REG["TABLE_LEN"]: (TABLE_LEN_FIELDS, 0)}
+    for t in TYPES:
+        for i in range(TABLE_MAX):
+            regs[table_address(t, i)] = (ENTRY_FIELDS, 0)
+    return regs
+
+
+def strobe_mask(strobes):
+    return sum(0xFF << (8 * lane) for lane in range(4) if strobes >> lane & 1)
+
+
+def merged(old, data, strobes, fields):
+    """A register after an accepted write: the strobed bytes of data over the old value."""
+    mask = strobe_mask(strobes)
+    return ((old & ~mask) | (data & mask)) & fields
 
 
 def lane_mask(z):

@@ -10,6 +10,15 @@ check that ends within 200 cycles, a lost window counted somewhere between its p
 commit), the event gets the earliest and the latest cycle it can take, and a read is checked only
 where the value is the same for every choice.
 
+The same trace fixes what the geometry registers and the commit tables hold. Every access must get
+OKAY exactly at the offsets of the register map. A write to a geometry register takes effect in the
+cycle its response becomes valid, and a read returns the value in the cycle after its address was
+taken, so a write counts for a read only if its response came no later than that address. The
+write is applied where the ports show it accepted (disabled, idle and no round yet in the
+segment), skipped where they show it refused (before the flush packet's last beat, with a window
+between its first beat and its commit, or while an enable that a later read saw succeed is in
+force), and otherwise leaves the register unknown until it is written again where that is sure.
+
 Run from the repository root: python3 -m dv.window.model.register_check CASE.json FOLDER
 """
 
@@ -18,7 +27,8 @@ import sys
 from dataclasses import dataclass, field
 from pathlib import Path
 
-from .frontend import ERROR_BITS, REG, STATUS_BITS, TABLE_BASE, TIMEOUT_MIN, TIMEOUT_RESET
+from .frontend import (ERROR_BITS, REG, STATUS_BITS, TABLE_BASE, TIMEOUT_MIN, TIMEOUT_RESET, geometry_registers,
+                       listed, merged)
 
 TRACE = "port_trace.txt"
 OKAY = 0
@@ -33,8 +43,8 @@ COMMIT_TYPE = 16
 COMMIT_LOST = 19
 ENABLE = 1
 CLEAR_COUNTERS = 2
-GEOMETRY_REGISTERS = (REG["GEOMETRY"], REG["MODES"], REG["TABLE_LEN"])
-REG_TABLES = TABLE_BASE["x"]
+SLVERR = 2
+G_REGISTERS = geometry_registers()
 
 
 @dataclass
@@ -151,6 +161,7 @@ class SegmentView:
         self.flush_and_drain()
         self.windows()
         self.experiments()
+        self.judge_geometry_writes()
 
     # enable
     def enable_spans(self):
@@ -334,6 +345,87 @@ class SegmentView:
         spans.append((at, self.end, bit["FINAL_SEEN"], state[1]))
         return [s for s in spans if s[0] <= s[1]]
 
+    # geometry registers and commit tables
+    def enables_in_force(self):
+        """Spans in which ENABLED or CHECKING is surely set: from an enable whose success a later
+        STATUS read saw, until the next disable takes effect."""
+        spans = []
+        for k, w in enumerate(self.control):
+            if not w["data"] & ENABLE:
+                continue
+            later = self.control[k + 1:]
+            stop = min([v["response"] for v in later] + [self.end + 1])
+            seen = [r for r in self.status_reads if r["request"] > w["response"] and r["response"] < stop
+                    and r["data"] >> STATUS_BITS["ENABLED"] & 1]
+            if seen:
+                disable = min([v["response"] for v in later if not v["data"] & ENABLE] + [self.end + 1])
+                spans.append((w["response"] + 1, disable - 1))
+        return merge(spans)
+
+    def judge_geometry_writes(self):
+        """Each OKAY write to a G register, marked accepted, refused or unknown."""
+        seg = self.seg
+        flush_last = self.flush["last"] if self.flush is not None else self.end
+        sure_busy = [(w["offer"], self.busy_end(w) - 1) for w in self.window_list]
+        forced = self.enables_in_force()
+        busy = [(seg.start, flush_last + LAG)]
+        busy += [(self.choose_from(w), self.busy_end(w) + LAG) for w in self.window_list]
+        if seg.cut or self.open_offer is not None:
+            last_offer = max(seg.syn_starts) if seg.syn_starts else seg.start
+            busy.append((max(last_offer, self.first_possible_enable()), self.end))
+        free = gaps(merge(busy + self.possible_enabled), seg.start, self.end)
+        first_round = min([r["first"] for r in seg.firsts] + [NEVER])
+        self.geometry_writes = []
+        for w in seg.writes:
+            if w["resp"] != OKAY or w["addr"] not in G_REGISTERS:
+                continue
+            t = w["response"]
+            if t <= flush_last or any(a <= t <= b for a, b in sure_busy + forced):
+                verdict = "refused"
+            elif t < first_round and any(a <= t <= b for a, b in free):
+                verdict = "accepted"
+            else:
+                verdict = "unknown"
+            self.geometry_writes.append(dict(w, verdict=verdict))
+
+    def storage_errors(self, number):
+        """Checks every response code, every error read's data and every G register read."""
+        seg = self.seg
+        errors, checked = [], 0
+        for kind, items in (("write", seg.writes), ("read", seg.reads)):
+            for a in items:
+                expected = OKAY if listed(a["addr"]) else SLVERR
+                checked += 1
+                if a["resp"] != expected:
+                    errors.append(f"segment {number} {kind} of {a['addr']:03x} in cycle {a.get('taken', a.get('request'))}:"
+                                  f" response {a['resp']}, the register map gives {expected}")
+                if kind == "read" and a["resp"] != OKAY and a["data"]:
+                    errors.append(f"segment {number} read of {a['addr']:03x}: SLVERR with data {a['data']:08x}")
+        values = {addr: reset for addr, (_, reset) in G_REGISTERS.items()}
+        writes = sorted(self.geometry_writes, key=lambda w: w["response"])
+        reads = sorted([r for r in seg.reads if r["resp"] == OKAY and r["addr"] in G_REGISTERS],
+                       key=lambda r: r["request"])
+        at = 0
+        for r in reads:
+            while at < len(writes) and writes[at]["response"] <= r["request"]:
+                w = writes[at]
+                old = values[w["addr"]]
+                new = None if old is None else merged(old, w["data"], w["strobes"], G_REGISTERS[w["addr"]][0])
+                if w["verdict"] == "accepted":
+                    values[w["addr"]] = merged(old or 0, w["data"], w["strobes"], G_REGISTERS[w["addr"]][0]) \
+                        if old is not None or w["strobes"] == 0xF else None
+                elif w["verdict"] == "unknown" and new != old:
+                    values[w["addr"]] = None
+                at += 1
+            value = values[r["addr"]]
+            if value is None:
+                continue
+            checked += 1
+            if r["data"] != value:
+                errors.append(f"segment {number} read of {r['addr']:03x} in cycles {r['request']}..{r['response']}: "
+                              f"{r['data']:08x}, the writes before it give {value:08x}")
+        return errors, checked
+
     def counter_events(self):
         """Per counter, (sure, possible) lists of (lo, hi) event cycles."""
         seg = self.seg
@@ -420,8 +512,8 @@ class SegmentView:
         seg = self.seg
         lost = [(w["last"], w["commit"]["accept"] if w["commit"] else self.end) for w in self.window_list
                 if w["commit"] is None or w["commit"]["status"] >> COMMIT_LOST & 1]
-        geometry = [(w["taken"], w["response"] + LAG) for w in seg.writes
-                    if w["addr"] in GEOMETRY_REGISTERS or w["addr"] >= REG_TABLES]
+        refused = [(w["response"], w["response"]) for w in self.geometry_writes if w["verdict"] == "refused"]
+        geometry = [(w["taken"], w["response"] + LAG) for w in self.geometry_writes if w["verdict"] != "accepted"]
         enables = [(w["taken"], self.end) for w in self.control if w["data"] & ENABLE]
         rounds = [(r["first"], self.end) for r in seg.firsts]
         flags = {
@@ -433,7 +525,7 @@ class SegmentView:
             "SKIPPED": ([], lost),
             "MALFORMED": ([], lost),
             "ROUND_LENGTH": ([], rounds),
-            "WRITE_REFUSED": ([], geometry),
+            "WRITE_REFUSED": (refused, geometry),
             "ENABLE_REFUSED": ([], enables),
         }
         spans = []
@@ -462,12 +554,12 @@ class SegmentView:
 
 def check_segment(seg, number):
     view = SegmentView(seg)
-    errors, checked = [], 0
     spans = view.status_spans()
     events = view.counter_events()
     error_spans = view.error_spans(events)
     clears = [w["response"] for w in view.control if w["data"] & CLEAR_COUNTERS]
     names = {v: k for k, v in REG.items()}
+    errors, checked = view.storage_errors(number)
 
     for r in seg.reads:
         if r["resp"] != OKAY:
@@ -535,9 +627,9 @@ def main(argv=None):
         print(f"{name}: FAIL register check: {len(errors)} errors, first: {errors[0]}")
         return 1
     if checked == 0:
-        print(f"{name}: FAIL register check: no STATUS bit or counter read was fixed by the ports")
+        print(f"{name}: FAIL register check: no access was judged")
         return 1
-    print(f"{name}: PASS register check, {checked} status bits and counters")
+    print(f"{name}: PASS register check, {checked} status bits, counters, responses and stored values")
     return 0
 
 

@@ -105,3 +105,67 @@ def test_error_flag_set_by_its_event_and_cleared_by_a_write(tmp_path):
     assert any("NO_FIRST" in e for e in trace(tmp_path, lines + ["read 1700 1703 00c 00000000 0"])[0])
     assert any("NO_FIRST" in e for e in trace(tmp_path, lines + [f"read 1900 1903 00c {no_first:08x} 0"])[0])
     assert any("NO_FIRST" in e for e in trace(tmp_path, lines + [f"read 1500 1503 00c {no_first:08x} 0"])[0])
+
+
+# Geometry registers and commit tables. The flush packet ends at 21, so the block is idle, disabled
+# and empty from there until the enable at 1300.
+IDLE_PREFIX = PREFIX[:3]
+ENTRY = 0x400 + 4 * 7
+
+
+def test_a_table_write_reads_back_with_unused_bits_clear(tmp_path):
+    lines = IDLE_PREFIX + [f"write 100 102 {ENTRY:03x} ffffffff f 0", f"read 110 112 {ENTRY:03x} 001fffff 0"]
+    errors, checked = trace(tmp_path, lines)
+    assert not errors and checked >= 3
+    assert trace(tmp_path, IDLE_PREFIX + [f"write 100 102 {ENTRY:03x} ffffffff f 0",
+                                          f"read 110 112 {ENTRY:03x} ffffffff 0"])[0]
+
+
+def test_byte_strobes_merge_with_the_old_value(tmp_path):
+    lines = IDLE_PREFIX + [f"write 100 102 {ENTRY:03x} 00123456 f 0", f"write 110 112 {ENTRY:03x} 00ab00cd 5 0"]
+    assert not trace(tmp_path, lines + [f"read 120 122 {ENTRY:03x} 000b34cd 0"])[0]
+    assert trace(tmp_path, lines + [f"read 120 122 {ENTRY:03x} 000b00cd 0"])[0]
+
+
+def test_a_read_sees_a_write_whose_response_came_by_its_address(tmp_path):
+    # the write's response is valid in 112: a read taken in 112 or later gets the new value, a read
+    # taken in 111 gets the old one
+    write = [f"write 110 112 {ENTRY:03x} 00000055 f 0"]
+    for request, value, fails in ((112, 0x55, False), (111, 0, False), (112, 0, True), (111, 0x55, True)):
+        lines = IDLE_PREFIX + write + [f"read {request} {request + 2} {ENTRY:03x} {value:08x} 0"]
+        assert bool(trace(tmp_path, lines)[0]) == fails, (request, value)
+
+
+def test_a_write_before_the_flush_packet_ends_is_refused(tmp_path):
+    refused = 1 << 1
+    lines = ["run 10", "syn_start 12", f"write 11 14 {ENTRY:03x} 00000077 f 0", "syn 12 23 00000"]
+    assert not trace(tmp_path, lines + [f"read 100 102 {ENTRY:03x} 00000000 0",
+                                        f"read 110 112 00c {refused:08x} 0"])[0]
+    assert trace(tmp_path, lines + [f"read 100 102 {ENTRY:03x} 00000077 0"])[0]
+    assert any("WRITE_REFUSED" in e for e in trace(tmp_path, lines + ["read 110 112 00c 00000000 0"])[0])
+
+
+def test_a_write_while_enabled_is_refused(tmp_path):
+    lines = PREFIX[:6] + [f"write 1400 1402 {ENTRY:03x} 00000077 f 0"]
+    assert not trace(tmp_path, lines + [f"read 1410 1412 {ENTRY:03x} 00000000 0"])[0]
+    assert trace(tmp_path, lines + [f"read 1410 1412 {ENTRY:03x} 00000077 0"])[0]
+
+
+def test_a_write_that_may_go_either_way_is_not_judged(tmp_path):
+    # the enable at 1300 is not seen to succeed, so a write after it may land
+    lines = PREFIX[:5] + [f"write 1400 1402 {ENTRY:03x} 00000077 f 0"]
+    for value in (0, 0x77):
+        assert not trace(tmp_path, lines + [f"read 1410 1412 {ENTRY:03x} {value:08x} 0"])[0]
+
+
+@pytest.mark.parametrize("addr", [0x580, 0x7fc, 0x980, 0xc00, 0x034, 0x068, 0x3fc, 0x401, 0x402])
+def test_offsets_past_the_map_get_slverr(tmp_path, addr):
+    assert not trace(tmp_path, IDLE_PREFIX + [f"read 100 102 {addr:03x} 00000000 2"])[0]
+    assert trace(tmp_path, IDLE_PREFIX + [f"read 100 102 {addr:03x} 00000000 0"])[0]
+    assert trace(tmp_path, IDLE_PREFIX + [f"read 100 102 {addr:03x} 00000001 2"])[0]
+
+
+def test_the_last_entries_get_okay(tmp_path):
+    for addr in (0x400 + 4 * 95, 0x800 + 4 * 95):
+        assert not trace(tmp_path, IDLE_PREFIX + [f"read 100 102 {addr:03x} 00000000 0"])[0]
+        assert trace(tmp_path, IDLE_PREFIX + [f"write 100 102 {addr:03x} 00000000 f 2"])[0]

@@ -226,6 +226,174 @@ module tb_window_host
     end
   endtask
 
+  // Bursts: writes and reads issued back to back on their own channels, with gap cycles of
+  // low valid before every request and ready held low for stall cycles at every response
+  typedef struct {
+    logic [AXIL_ADDR_W-1:0] addr;
+    logic [AXIL_DATA_W-1:0] data;
+    logic [AXIL_DATA_W-1:0] mask;
+    logic [AXIL_DATA_W/8-1:0] strobes;
+    logic [1:0] resp;
+  } request_t;
+
+  task automatic wait_cycles(input int count);
+    repeat (count) begin
+      if (cut()) break;
+      next_cycle();
+    end
+  endtask
+
+  task automatic send_addresses(input request_t requests[$], input int gap, input bit read);
+    foreach (requests[k]) begin
+      wait_cycles(gap);
+      if (cut()) return;
+      if (read) begin
+        s_axil_arvalid = 1'b1;
+        s_axil_araddr  = requests[k].addr;
+      end else begin
+        s_axil_awvalid = 1'b1;
+        s_axil_awaddr  = requests[k].addr;
+      end
+      while (!cut()) begin
+        @(posedge clk);
+        if (read ? s_axil_arready : s_axil_awready) break;
+      end
+      @(negedge clk);
+      if (read) s_axil_arvalid = 1'b0;
+      else s_axil_awvalid = 1'b0;
+    end
+  endtask
+
+  task automatic send_data(input request_t requests[$], input int gap);
+    foreach (requests[k]) begin
+      wait_cycles(gap);
+      if (cut()) return;
+      s_axil_wvalid = 1'b1;
+      s_axil_wdata  = requests[k].data;
+      s_axil_wstrb  = requests[k].strobes;
+      while (!cut()) begin
+        @(posedge clk);
+        if (s_axil_wready) break;
+      end
+      @(negedge clk);
+      s_axil_wvalid = 1'b0;
+    end
+  endtask
+
+  task automatic take_responses(input request_t requests[$], input int stall, input bit read,
+                                input int line);
+    int held;
+    foreach (requests[k]) begin
+      held = 0;
+      if (read) s_axil_rready = stall == 0;
+      else s_axil_bready = stall == 0;
+      while (!cut()) begin
+        @(posedge clk);
+        if (read && s_axil_rvalid && s_axil_rready) begin
+          tb_pkg::check(
+              s_axil_rresp == requests[k].resp &&
+                            (s_axil_rdata & requests[k].mask) == (requests[k].data & requests[k].mask),
+              $sformatf(
+              "segment %0d command %0d: read %0d of %03h gave %08h response %0d, expected %08h mask %08h response %0d",
+              segment,
+              line,
+              k,
+              requests[k].addr,
+              s_axil_rdata,
+              s_axil_rresp,
+              requests[k].data,
+              requests[k].mask,
+              requests[k].resp
+              ));
+          break;
+        end
+        if (!read && s_axil_bvalid && s_axil_bready) begin
+          tb_pkg::check(s_axil_bresp == requests[k].resp, $sformatf(
+                        "segment %0d command %0d: write %0d to %03h response %0d, expected %0d",
+                        segment,
+                        line,
+                        k,
+                        requests[k].addr,
+                        s_axil_bresp,
+                        requests[k].resp
+                        ));
+          break;
+        end
+        if (read ? s_axil_rvalid : s_axil_bvalid) held++;
+        @(negedge clk);
+        if (held >= stall) begin
+          if (read) s_axil_rready = 1'b1;
+          else s_axil_bready = 1'b1;
+        end
+      end
+      @(negedge clk);
+      if (read) s_axil_rready = 1'b0;
+      else s_axil_bready = 1'b0;
+    end
+  endtask
+
+  task automatic burst(input int gaps[5], input request_t writes[$], input request_t reads[$],
+                       input int line);
+    fork
+      send_addresses(writes, gaps[0], 1'b0);
+      send_data(writes, gaps[1]);
+      take_responses(writes, gaps[2], 1'b0, line);
+      send_addresses(reads, gaps[3], 1'b1);
+      take_responses(reads, gaps[4], 1'b1, line);
+    join
+  endtask
+
+  // burst <aw gap> <w gap> <b stall> <ar gap> <r stall> <writes> <reads>, then
+  // <address> <data> <strobes> <response> per write and <address> <value> <mask> <response>
+  // per read
+  function automatic bit burst_fields(input string tokens[$]);
+    int writes;
+    int reads;
+    if (tokens.size() < 8) return 0;
+    writes = tb_pkg::dec_value(tokens[6]);
+    reads  = tb_pkg::dec_value(tokens[7]);
+    return writes >= 0 && reads >= 0 && tokens.size() == 8 + 4 * (writes + reads);
+  endfunction
+
+  task automatic write_strobed(input logic [AXIL_ADDR_W-1:0] addr,
+                               input logic [AXIL_DATA_W-1:0] data,
+                               input logic [AXIL_DATA_W/8-1:0] strobes, input int line);
+    int gaps[5] = '{default: 0};
+    request_t writes[$];
+    request_t reads[$];
+    writes.push_back('{addr, data, '0, strobes, RESP_OKAY});
+    burst(gaps, writes, reads, line);
+  endtask
+
+  task automatic run_burst(input string tokens[$], input int line);
+    int gaps[5];
+    request_t writes[$];
+    request_t reads[$];
+    request_t item;
+    int at;
+    for (int g = 0; g < 5; g++) gaps[g] = tb_pkg::dec_value(tokens[1+g]);
+    at = 8;
+    for (int k = 0; k < tb_pkg::dec_value(tokens[6]); k++) begin
+      item.addr = AXIL_ADDR_W'(tb_pkg::hex_value(tokens[at]));
+      item.data = AXIL_DATA_W'(tb_pkg::hex_value(tokens[at+1]));
+      item.strobes = (AXIL_DATA_W / 8)'(tb_pkg::hex_value(tokens[at+2]));
+      item.resp = 2'(tb_pkg::hex_value(tokens[at+3]));
+      item.mask = '0;
+      writes.push_back(item);
+      at += 4;
+    end
+    for (int k = 0; k < tb_pkg::dec_value(tokens[7]); k++) begin
+      item.addr = AXIL_ADDR_W'(tb_pkg::hex_value(tokens[at]));
+      item.data = AXIL_DATA_W'(tb_pkg::hex_value(tokens[at+1]));
+      item.mask = AXIL_DATA_W'(tb_pkg::hex_value(tokens[at+2]));
+      item.resp = 2'(tb_pkg::hex_value(tokens[at+3]));
+      item.strobes = '0;
+      reads.push_back(item);
+      at += 4;
+    end
+    burst(gaps, writes, reads, line);
+  endtask
+
   // A write and a read on the bus while rst_n is low, to show that neither is taken. They are
   // dropped before the first cycle after the reset, or replaced by the segment's access.
   task automatic requests_in_reset(input logic on);
@@ -262,6 +430,7 @@ module tb_window_host
   function automatic int arguments_of(input string command);
     case (command)
       "write", "write_err", "read_min": return 2;
+      "write_strobe": return 3;
       "read", "wait_status": return 3;
       "wait_reg": return 4;
       "read_err", "read_drained", "idle", "wait_rounds", "irq": return 1;
@@ -274,6 +443,11 @@ module tb_window_host
   task automatic run_command(input string tokens[$], input int line);
     int kind;
     case (tokens[0])
+      "burst": run_burst(tokens, line);
+      "write_strobe": begin
+        write_strobed(AXIL_ADDR_W'(tb_pkg::hex_value(tokens[1])), AXIL_DATA_W'(tb_pkg::hex_value(
+                      tokens[2])), (AXIL_DATA_W / 8)'(tb_pkg::hex_value(tokens[3])), line);
+      end
       "write": begin
         write_checked(AXIL_ADDR_W'(tb_pkg::hex_value(tokens[1])), AXIL_DATA_W'(tb_pkg::hex_value(
                       tokens[2])), RESP_OKAY, line);
@@ -384,7 +558,14 @@ module tb_window_host
         foreach (tb_window_pkg::tc.host[s][n]) begin
           if (cut()) break;
           tokens = tb_window_pkg::tc.host[s][n];
-          if (tokens.size() != 1 + arguments_of(tokens[0])) begin
+          tb_window_pkg::host_segment = s;
+          tb_window_pkg::host_command = n;
+          tb_window_pkg::host_command_cycle = tb_pkg::cycle;
+          if (tokens[0] == "burst" ? !burst_fields(
+                  tokens
+              ) : tokens.size() != 1 + arguments_of(
+                  tokens[0]
+              )) begin
             tb_pkg::fail(
                 $sformatf(
                 "segment %0d command %0d: unknown command or wrong number of fields", s, n + 1));

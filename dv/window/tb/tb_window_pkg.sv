@@ -227,6 +227,7 @@ package tb_window_pkg;
         case (item.point)
           "none", "host_done": want = 0;
           "after": want = 1;
+          "host": want = 2;
           "round": want = 2;
           "syn", "synplus", "cor", "commit": want = 3;
           default: begin
@@ -396,6 +397,11 @@ package tb_window_pkg;
   case_data tc;
   bit host_done = 0;
   int host_finished = -1;
+
+  // The host command that runs, by segment and index, and the cycle it started
+  int host_segment = -1;
+  int host_command = -1;
+  longint host_command_cycle = -1;
 
   // Progress of the current segment. A segment starts with every reset, the power-on reset
   // included, so the segment number is the number of resets made since power-on.

@@ -77,19 +77,21 @@ module tb_window_port_trace
   bit stalling;
   longint stall_from;
 
-  // Register port: one write and one read in flight at a time, as the host makes them
-  bit write_address;
-  bit write_data;
-  longint write_taken;
-  logic [AXIL_ADDR_W-1:0] write_addr;
-  logic [AXIL_DATA_W-1:0] write_value;
-  logic [AXIL_DATA_W/8-1:0] write_strobes;
-  bit write_responded;
+  // Register port. The host may have several writes and reads in flight, so requests queue up
+  // in order until their response.
+  typedef struct {
+    longint cycle;
+    logic [AXIL_ADDR_W-1:0] addr;
+  } address_t;
+  typedef struct {
+    logic [AXIL_DATA_W-1:0]   value;
+    logic [AXIL_DATA_W/8-1:0] strobes;
+  } data_t;
+  address_t write_addresses[$];
+  data_t write_data[$];
+  longint write_data_cycles[$];
   longint write_response;
-  bit read_taken;
-  longint read_request;
-  logic [AXIL_ADDR_W-1:0] read_addr;
-  bit read_responded;
+  address_t reads[$];
   longint read_response;
 
   initial begin
@@ -99,11 +101,12 @@ module tb_window_port_trace
     syn_started = 0;
     cor_beats = 0;
     stalling = 0;
-    write_address = 0;
-    write_data = 0;
-    write_responded = 0;
-    read_taken = 0;
-    read_responded = 0;
+    write_addresses.delete();
+    write_data.delete();
+    write_data_cycles.delete();
+    write_response = -1;
+    reads.delete();
+    read_response = -1;
     wait (tb_window_pkg::tc != null);
     trace = $fopen({tb_window_pkg::tc.folder, "/port_trace.txt"}, "w");
     if (trace == 0) tb_pkg::fail("cannot write port_trace.txt");
@@ -120,11 +123,12 @@ module tb_window_port_trace
     syn_started = 0;
     cor_beats = 0;
     stalling = 0;
-    write_address = 0;
-    write_data = 0;
-    write_responded = 0;
-    read_taken = 0;
-    read_responded = 0;
+    write_addresses.delete();
+    write_data.delete();
+    write_data_cycles.delete();
+    write_response = -1;
+    reads.delete();
+    read_response = -1;
   endfunction
 
   // Monitor variables are updated in order within the edge, so they use blocking assignments.
@@ -204,58 +208,47 @@ module tb_window_port_trace
       end
 
       // Register writes, reported at their response
-      if (s_axil_awvalid && s_axil_awready && !write_address) begin
-        write_address = 1;
-        write_addr = s_axil_awaddr;
+      if (s_axil_awvalid && s_axil_awready)
+        write_addresses.push_back('{tb_pkg::cycle, s_axil_awaddr});
+      if (s_axil_wvalid && s_axil_wready) begin
+        write_data.push_back('{s_axil_wdata, s_axil_wstrb});
+        write_data_cycles.push_back(tb_pkg::cycle);
       end
-      if (s_axil_wvalid && s_axil_wready && !write_data) begin
-        write_data = 1;
-        write_value = s_axil_wdata;
-        write_strobes = s_axil_wstrb;
-      end
-      if (write_address && write_data && !write_responded) begin
-        write_taken = tb_pkg::cycle;
-        write_responded = 1;
-        write_response = -1;
-      end
-      if (s_axil_bvalid && write_responded && write_response < 0) write_response = tb_pkg::cycle;
-      if (s_axil_bvalid && s_axil_bready) begin
+      if (s_axil_bvalid && write_response < 0 && write_addresses.size() > 0 &&
+          write_data.size() > 0)
+        write_response = tb_pkg::cycle;
+      if (s_axil_bvalid && s_axil_bready && write_addresses.size() > 0 && write_data.size() > 0)
+      begin
         emit($sformatf(
              "write %0d %0d %03h %08h %01h %0d",
-             write_taken,
+             write_addresses[0].cycle > write_data_cycles[0] ?
+                 write_addresses[0].cycle : write_data_cycles[0],
              write_response < 0 ? tb_pkg::cycle : write_response,
-             write_addr,
-             write_value,
-             write_strobes,
+             write_addresses[0].addr,
+             write_data[0].value,
+             write_data[0].strobes,
              s_axil_bresp
              ));
-        write_address = 0;
-        write_data = 0;
-        write_responded = 0;
+        void'(write_addresses.pop_front());
+        void'(write_data.pop_front());
+        void'(write_data_cycles.pop_front());
+        write_response = -1;
       end
 
       // Register reads, reported at their response
-      if (s_axil_arvalid && s_axil_arready && !read_taken) begin
-        read_taken = 1;
-        read_request = tb_pkg::cycle;
-        read_addr = s_axil_araddr;
-        read_responded = 0;
-      end
-      if (s_axil_rvalid && read_taken && !read_responded) begin
-        read_responded = 1;
-        read_response  = tb_pkg::cycle;
-      end
-      if (s_axil_rvalid && s_axil_rready) begin
+      if (s_axil_arvalid && s_axil_arready) reads.push_back('{tb_pkg::cycle, s_axil_araddr});
+      if (s_axil_rvalid && read_response < 0 && reads.size() > 0) read_response = tb_pkg::cycle;
+      if (s_axil_rvalid && s_axil_rready && reads.size() > 0) begin
         emit($sformatf(
              "read %0d %0d %03h %08h %0d",
-             read_request,
-             read_responded ? read_response : tb_pkg::cycle,
-             read_addr,
+             reads[0].cycle,
+             read_response < 0 ? tb_pkg::cycle : read_response,
+             reads[0].addr,
              s_axil_rdata,
              s_axil_rresp
              ));
-        read_taken = 0;
-        read_responded = 0;
+        void'(reads.pop_front());
+        read_response = -1;
       end
     end
   end
