@@ -874,6 +874,8 @@ def build_cases():
     cases += [case_random(31, 80, 50, lanes=2)]
     cases += coverage_cases()
     cases += status_cases()
+    from .gen_table_cases import table_cases
+    cases += table_cases()
     return cases
 
 

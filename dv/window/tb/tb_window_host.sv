@@ -558,9 +558,9 @@ module tb_window_host
         foreach (tb_window_pkg::tc.host[s][n]) begin
           if (cut()) break;
           tokens = tb_window_pkg::tc.host[s][n];
+          if (tb_window_pkg::host_segment != s) tb_window_pkg::host_started.delete();
           tb_window_pkg::host_segment = s;
-          tb_window_pkg::host_command = n;
-          tb_window_pkg::host_command_cycle = tb_pkg::cycle;
+          tb_window_pkg::host_started[n] = tb_pkg::cycle;
           if (tokens[0] == "burst" ? !burst_fields(
                   tokens
               ) : tokens.size() != 1 + arguments_of(

@@ -398,10 +398,9 @@ package tb_window_pkg;
   bit host_done = 0;
   int host_finished = -1;
 
-  // The host command that runs, by segment and index, and the cycle it started
+  // The segment whose host script runs and the cycle each of its commands started
   int host_segment = -1;
-  int host_command = -1;
-  longint host_command_cycle = -1;
+  longint host_started[int];
 
   // Progress of the current segment. A segment starts with every reset, the power-on reset
   // included, so the segment number is the number of resets made since power-on.

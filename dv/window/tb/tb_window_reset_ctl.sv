@@ -47,9 +47,10 @@ module tb_window_reset_ctl
           tb_window_pkg::commit_beat == item.arguments[2];
       "after": return tb_pkg::cycle >= tb_pkg::first_cycle + longint'(item.arguments[0]);
       "host":
-      return tb_window_pkg::host_segment == segment &&
-          tb_window_pkg::host_command == item.arguments[0] &&
-          tb_pkg::cycle >= tb_window_pkg::host_command_cycle + longint'(item.arguments[1]);
+      return tb_window_pkg::host_segment == segment && tb_window_pkg::host_started.exists(
+          item.arguments[0]
+      ) && tb_pkg::cycle >=
+          tb_window_pkg::host_started[item.arguments[0]] + longint'(item.arguments[1]);
       "host_done": return tb_window_pkg::host_finished == segment;
       default: return 0;
     endcase
