@@ -102,10 +102,26 @@ that may have counted by the response.
      - at settled points, from the model
      - the port check does not know the geometry, so it does not judge this counter in between
    * - ``ERROR``
-     - NO_FIRST, NO_FINAL, TIMEOUT and UNMATCHED set from their events until written clear, and
-       every flag clear after reset or its clear until an event that may set it
+     - NO_FIRST, NO_FINAL, TIMEOUT and UNMATCHED set from their events until written clear,
+       WRITE_REFUSED set from a write that the ports show refused, and every flag clear after
+       reset or its clear until an event that may set it
      - which lost window was rejected, malformed or skipped, which round had the wrong length
-       and which write or enable was refused, so these flags are judged only while clear
+       and which enable was refused, so these flags are judged only while clear
+   * - ``GEOMETRY``, ``MODES``, ``TABLE_LEN``, ``TABLE_X``, ``TABLE_Z``
+     - the reset value, then every write the ports show accepted, merged under its byte
+       strobes, and a read returns the value before a write whose response becomes valid after
+       its address was taken
+     - a write that may land or be refused (after an enable that no read saw succeed, or with
+       rounds admitted), which leaves the register open until a write that surely lands
+   * - response codes
+     - ``OKAY`` at every offset of the map, ``SLVERR`` with read data 0 everywhere else
+     - nothing
+
+The ports show a geometry write accepted when its response comes after the flush packet's last
+beat with no window between its choice and its commit, before the segment's first round and
+outside every span in which the block may be enabled. They show it refused when its response
+comes before the flush packet's last beat, between a window's first beat and its commit status
+beat, or after an enable that a later ``STATUS`` read saw succeed and before the next disable.
 
 Joined cases and the decoder model
 ----------------------------------
@@ -177,6 +193,35 @@ Cases
        a one-round experiment without FIRST, plus ``DRAINING`` in and after the drain,
        ``X_IN_FLIGHT`` and ``Z_IN_FLIGHT`` with a window in flight and ``CHECKING`` while an
        enable waits for the X window to commit
+   * - ``tables_reset_values``
+     - every table entry and geometry register at its reset value after the power-on reset and
+       after two resets that follow a fill of every entry, and a table write in the first cycle
+       after a reset, before the flush packet has ended
+   * - ``tables_full_word``
+     - a distinct pattern with the unused bits set in every entry, read back at once and after
+       the other writes, twice in different orders, with geometry writes in between
+   * - ``tables_strobes``
+     - every strobe pattern on entries never written since reset, all 16 in turn on entries that
+       hold a pattern, and on the geometry registers
+   * - ``tables_address_map``
+     - writes and reads past entry 95, in the gaps of the map and at unaligned offsets, with
+       full and partial strobes: ``SLVERR``, read data 0, no entry or flag changed
+   * - ``tables_axi_stalls``
+     - table writes and reads back to back on all five channels, with gaps on ``AW``, ``W`` and
+       ``AR`` and ``bready`` or ``rready`` held low, and a write and a read of one entry issued
+       together at offsets of 0 to 5 cycles
+   * - ``tables_refused``
+     - an out-of-range entry written just before ENABLE, on the last used entry too, refuses
+       the enable, one just past ``LEN_X`` does not, writes right behind ENABLE are refused, and
+       so are writes with any strobes while enabled and while disabled with a window in flight
+   * - ``tables_reset_mid_write``
+     - resets at every phase of a table write with gaps and a held ``bready``, and four times
+       while the enable check reads two 96-entry tables, each followed by a read of every entry
+       and of the geometry registers, ``CONTROL``, ``ERROR`` and ``STATUS``
+   * - ``tables_end_to_end``
+     - 96-entry tables of both types written with partial strobes in shuffled order (over reset
+       zeros, over junk and over one wrong byte), then two experiments with dense corrections,
+       so a wrong stored bit changes a commit
    * - ``joined_decoder``
      - the front end joined to ``cbp_top`` with the decoder's model in the loop, ten Z-basis
        memory experiments at ``p = 0.01``; the logical failure count is in the case file
@@ -196,6 +241,36 @@ error, clean later windows after correct commits, the worked example of the spec
 that the committed case files are what the generator writes. The tests of the trace checks feed
 the register check short hand-made traces with right and wrong values, read a table image back
 into the table it came from, and replay a plain decoder-model run at its own arrival cycles.
+
+Each ``tables_*`` case was seen to fail on a fault planted in a scratch copy of the model, the
+generator or the register check, with the design unchanged:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - case
+     - planted fault, and what failed
+   * - ``tables_reset_values``
+     - the shadow keeps its values over a reset, so the reads after the first reset fail
+   * - ``tables_full_word``
+     - bits [31:21] of an entry kept, so every read-back fails
+   * - ``tables_strobes``
+     - byte lanes of the strobes reversed, so the merged reads fail
+   * - ``tables_address_map``
+     - a write to 0x600 lands in ``TABLE_X[0]``, so the read of that entry fails
+   * - ``tables_axi_stalls``
+     - strobes of the burst writes ignored, so the read-backs fail; with a read counting a write
+       whose response is valid in the cycle its address is taken as still pending, the register
+       check fails a read of the same entry
+   * - ``tables_refused``
+     - the write right behind ENABLE taken as landed, so its read fails
+   * - ``tables_reset_mid_write``
+     - the write cut by the reset taken as landed, so the reads after the reset fail
+   * - ``tables_end_to_end``
+     - one SHIFT bit of ``TABLE_X[40]`` flipped in the model, so seven commit beats differ, and
+       one ROUND field changed from 1 to 0, so the last Z commit, which covers one round,
+       differs
 
 Cover points
 ------------
@@ -298,6 +373,26 @@ shows only that a window was lost, not why. Three points have to look further in
    * - ``CLEAR_COUNTERS`` and ``irq``
      - ``cover_counter_clear``, ``cover_irq``
      - ``registers``, every case with errors and ``IRQ_ENABLE`` set
+   * - a table write with some but not all byte strobes
+     - ``cover_table_write_strobed``
+     - ``tables_strobes``, ``tables_end_to_end``, ``tables_axi_stalls``, ``tables_refused``
+   * - a read past entry 95 of a table gets ``SLVERR``
+     - ``cover_table_past_end``
+     - ``tables_address_map``
+   * - a read of a table entry taken while a write to it waits for its response
+     - ``cover_table_read_during_write``
+     - ``tables_axi_stalls``
+   * - ``bready`` and ``rready`` held low with a response on offer
+     - ``cover_write_response_stall``, ``cover_read_response_stall``
+     - ``tables_axi_stalls``, ``tables_refused``, ``tables_reset_mid_write``
+   * - reset while a table write waits for its response, and while the enable check runs
+     - ``cover_reset_mid_table_write``, ``cover_reset_in_check``
+     - ``tables_reset_mid_write``
+
+``cover_reset_in_check`` takes CHECKING from the last ``STATUS`` read before the reset, so it
+counts only where the host read the bit set. The bursts also offer a second write address while
+the first write's response is held, but the current design keeps ``awready`` low until that
+response is taken, so no cover point asks for a second write in flight.
 
 A reset request drops the valid outputs in the cycle before the reset edge, so
 ``cover_reset_commit_held`` takes ``m_commit_tvalid`` at the falling edge of that cycle and the

@@ -6,22 +6,23 @@ module tb_window_cover
     input logic rst_n,
 
     // Register port
-    input logic                   s_axil_awvalid,
-    input logic                   s_axil_awready,
-    input logic [AXIL_ADDR_W-1:0] s_axil_awaddr,
-    input logic                   s_axil_wvalid,
-    input logic                   s_axil_wready,
-    input logic [AXIL_DATA_W-1:0] s_axil_wdata,
-    input logic                   s_axil_bvalid,
-    input logic                   s_axil_bready,
-    input logic                   s_axil_arvalid,
-    input logic                   s_axil_arready,
-    input logic [AXIL_ADDR_W-1:0] s_axil_araddr,
-    input logic                   s_axil_rvalid,
-    input logic                   s_axil_rready,
-    input logic [AXIL_DATA_W-1:0] s_axil_rdata,
-    input logic [            1:0] s_axil_rresp,
-    input logic                   irq,
+    input logic                     s_axil_awvalid,
+    input logic                     s_axil_awready,
+    input logic [  AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input logic                     s_axil_wvalid,
+    input logic                     s_axil_wready,
+    input logic [  AXIL_DATA_W-1:0] s_axil_wdata,
+    input logic [AXIL_DATA_W/8-1:0] s_axil_wstrb,
+    input logic                     s_axil_bvalid,
+    input logic                     s_axil_bready,
+    input logic                     s_axil_arvalid,
+    input logic                     s_axil_arready,
+    input logic [  AXIL_ADDR_W-1:0] s_axil_araddr,
+    input logic                     s_axil_rvalid,
+    input logic                     s_axil_rready,
+    input logic [  AXIL_DATA_W-1:0] s_axil_rdata,
+    input logic [              1:0] s_axil_rresp,
+    input logic                     irq,
 
     // Streams
     input logic                  s_rnd_tvalid,
@@ -85,6 +86,8 @@ module tb_window_cover
   localparam logic [AXIL_ADDR_W-1:0] TABLE_X_LAST = 12'h57C;
   localparam logic [AXIL_ADDR_W-1:0] TABLE_Z_FIRST = 12'h800;
   localparam logic [AXIL_ADDR_W-1:0] TABLE_Z_LAST = 12'h97C;
+  localparam logic [AXIL_ADDR_W-1:0] TABLE_Z_SPAN = 12'h400;
+  localparam int unsigned STATUS_CHECKING = 1;
 
   // A window's entry in the commit engine is storing its correction or holds all of it
   localparam logic [1:0] ENTRY_STORE = 2'd2;
@@ -120,14 +123,43 @@ module tb_window_cover
   assign commit_fire = m_commit_tvalid && m_commit_tready;
 
   // Register accesses, taken at their response
-  logic [AXIL_ADDR_W-1:0] write_addr_q;
-  logic [AXIL_DATA_W-1:0] write_data_q;
-  logic [AXIL_ADDR_W-1:0] read_addr_q;
+  logic [  AXIL_ADDR_W-1:0] write_addr_q;
+  logic [  AXIL_DATA_W-1:0] write_data_q;
+  logic [AXIL_DATA_W/8-1:0] write_strb_q;
+  logic [  AXIL_ADDR_W-1:0] read_addr_q;
 
   always @(posedge clk) begin
     if (aw_fire) write_addr_q <= s_axil_awaddr;
-    if (w_fire) write_data_q <= s_axil_wdata;
+    if (w_fire) begin
+      write_data_q <= s_axil_wdata;
+      write_strb_q <= s_axil_wstrb;
+    end
     if (ar_fire) read_addr_q <= s_axil_araddr;
+  end
+
+  function automatic logic is_table(input logic [AXIL_ADDR_W-1:0] addr);
+    return (addr >= TABLE_X_FIRST && addr <= TABLE_X_LAST) ||
+        (addr >= TABLE_Z_FIRST && addr <= TABLE_Z_LAST);
+  endfunction
+
+  // Offsets from past entry 95 of a table up to the start of the next one
+  function automatic logic past_table(input logic [AXIL_ADDR_W-1:0] addr);
+    return (addr > TABLE_X_LAST && addr < TABLE_Z_FIRST) ||
+        (addr > TABLE_Z_LAST && addr < TABLE_Z_FIRST + TABLE_Z_SPAN);
+  endfunction
+
+  // Writes between their address and their response, and a CHECKING bit that the host read
+  logic [3:0] writes_open_q;
+  logic       checking_seen_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      writes_open_q   <= '0;
+      checking_seen_q <= 1'b0;
+    end else begin
+      writes_open_q <= writes_open_q + 4'(aw_fire) - 4'(b_fire);
+      if (r_fire && read_addr_q == REG_STATUS) checking_seen_q <= s_axil_rdata[STATUS_CHECKING];
+    end
   end
 
   logic table_write;
@@ -264,6 +296,23 @@ module tb_window_cover
   cover_table_write_refused_busy :
   cover property (@(posedge clk) rst_n && table_write && !enabled && block_busy);
 
+  // Register port
+  cover_table_write_strobed :
+  cover property (@(posedge clk) rst_n && table_write && write_strb_q != '0 && write_strb_q != '1);
+  cover_table_past_end :
+  cover property (@(posedge clk) rst_n && r_fire && s_axil_rresp != RESP_OKAY && past_table(
+      read_addr_q
+  ));
+  cover_table_read_during_write :
+  cover property (@(posedge clk) rst_n && ar_fire && is_table(
+      s_axil_araddr
+  ) && ((writes_open_q != 0 && s_axil_araddr == write_addr_q) ||
+        (aw_fire && s_axil_awaddr == s_axil_araddr)));
+  cover_write_response_stall :
+  cover property (@(posedge clk) rst_n && s_axil_bvalid && !s_axil_bready);
+  cover_read_response_stall :
+  cover property (@(posedge clk) rst_n && s_axil_rvalid && !s_axil_rready);
+
   // Storage limits
   cover_ring_full :
   cover property (@(posedge clk) rst_n && capacity != 0 && int'(rounds) == capacity);
@@ -302,6 +351,10 @@ module tb_window_cover
   cover property (@(posedge clk) reset_start && syn_open_q && !flush_q);
   cover_reset_mid_correction :
   cover property (@(posedge clk) reset_start && cor_open_q);
+  cover_reset_mid_table_write :
+  cover property (@(posedge clk) reset_start && writes_open_q != 0 && is_table(write_addr_q));
+  cover_reset_in_check :
+  cover property (@(posedge clk) reset_start && checking_seen_q);
   cover_drained_after_reset :
   cover property (@(posedge clk) rst_n && ev_drained && draining);
 

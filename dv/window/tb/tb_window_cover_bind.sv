@@ -9,6 +9,7 @@ bind cbp_window_top tb_window_cover u_cover (
     .s_axil_wvalid(s_axil_wvalid),
     .s_axil_wready(s_axil_wready),
     .s_axil_wdata(s_axil_wdata),
+    .s_axil_wstrb(s_axil_wstrb),
     .s_axil_bvalid(s_axil_bvalid),
     .s_axil_bready(s_axil_bready),
     .s_axil_arvalid(s_axil_arvalid),
