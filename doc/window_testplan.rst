@@ -213,7 +213,8 @@ Cases
    * - ``tables_refused``
      - an out-of-range entry written just before ENABLE, on the last used entry too, refuses
        the enable, one just past ``LEN_X`` does not, writes right behind ENABLE are refused, and
-       so are writes with any strobes while enabled and while disabled with a window in flight
+       so are writes with any strobes while enabled and while disabled with a window in flight.
+       Reads of other entries run along with the writes and while the check reads the tables
    * - ``tables_reset_mid_write``
      - resets at every phase of a table write with gaps and a held ``bready``, and four times
        while the enable check reads two 96-entry tables, each followed by a read of every entry
@@ -221,7 +222,8 @@ Cases
    * - ``tables_end_to_end``
      - 96-entry tables of both types written with partial strobes in shuffled order (over reset
        zeros, over junk and over one wrong byte), then two experiments with dense corrections,
-       so a wrong stored bit changes a commit
+       so a wrong stored bit changes a commit. Every entry is read four times while the commit
+       engine walks the tables
    * - ``joined_decoder``
      - the front end joined to ``cbp_top`` with the decoder's model in the loop, ten Z-basis
        memory experiments at ``p = 0.01``; the logical failure count is in the case file

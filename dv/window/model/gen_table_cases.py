@@ -324,7 +324,8 @@ def case_refused():
     case = Case("tables_refused", "Table writes around an ENABLE write and while the block is enabled or busy: "
                 "an out-of-range entry written just before ENABLE is refused by the check, a table write issued "
                 "right behind ENABLE is refused, writes with any strobes while enabled and while a window is in "
-                "flight are refused, and the traffic then commits with the tables as first written.", seed, 90, 80)
+                "flight are refused, reads of other entries run along and during the check, and the traffic then "
+                "commits with the tables as first written.", seed, 90, 80)
     geom = traffic_geometry(rng)
     tusers = experiment_tusers([10])
     rounds = random_rounds(rng, geom, len(tusers), tuser=tusers)
@@ -379,8 +380,15 @@ def case_refused():
         stray = out_of_range(geom.tables["x"][0]).word() | 0x1F
         behind = [(entry_addr("x", 5), 0x1ABCDE, FULL, OKAY), (REG["GEOMETRY"], 0x00100143, FULL, OKAY),
                   (REG["TABLE_LEN"], 0x0101, 0x3, OKAY), (entry_addr("z", 0), 0x0, 0x0, OKAY)]
-        cmds.append(burst((0, 0, 0, 0, 0), [(unused, stray, FULL, OKAY), (REG["CONTROL"], 1, FULL, OKAY)] + behind))
+        # reads of other entries go along with the writes and then run while the check reads the
+        # tables, and no write can change them
+        along = [(entry_addr("x", i), shadow.value(entry_addr("x", i)), ALL, OKAY) for i in (0, 1, 2, 3, 4, 6, 7)]
+        cmds.append(burst((0, 0, 0, 0, 0), [(unused, stray, FULL, OKAY), (REG["CONTROL"], 1, FULL, OKAY)] + behind,
+                          along))
         shadow.write(unused, stray)
+        during = [(table_address(t, i), shadow.value(table_address(t, i)), ALL, OKAY)
+                  for t in TYPES for i in range(24)]
+        cmds.append(burst((0, 0, 0, 0, 0), (), during))
         cmds += [["wait_status", 1, 3, 4000], shadow.read(unused), shadow.read(entry_addr("x", 5)),
                  shadow.read(entry_addr("z", 0)), ["read", REG["ERROR"], WRITE_REFUSED, ALL]]
         cmds += geometry_reads(shadow) + clear(WRITE_REFUSED)
@@ -447,7 +455,7 @@ def case_end_to_end():
     case = Case("tables_end_to_end", "96-entry tables of both types written entry by entry with partial strobes "
                 "(fresh entries, entries over junk and entries with one wrong byte put right), in shuffled order, "
                 "then two experiments with dense corrections, so a wrong stored bit changes a commit; the "
-                "tables are read back at the end.", seed, 85, 75)
+                "tables are read back while the commits run and at the end.", seed, 85, 75)
     geom = Geometry(w=4, c=2, rb={"x": 3, "z": 2}, z=64, timeout=TIMEOUT,
                     first_mask={"x": 1, "z": 0}, final_mask={"x": 1, "z": 0})
     geom.tables = valid_tables(rng, geom)
@@ -476,8 +484,9 @@ def case_end_to_end():
     assert shadow.value(REG["TABLE_LEN"]) == geom.table_len_word()
 
     def host(front):
+        # the tables are read while the commit engine walks them
         return (wait_idle() + [["write", REG["IRQ_ENABLE"], 0x3FF]] + commands + enable_commands()
-                + final_commands(front, 0x3FF) + table_reads(shadow))
+                + table_reads(shadow) * 4 + final_commands(front, 0x3FF) + table_reads(shadow))
 
     case.segment(geom, rounds, plan, host)
     case.cycles += COMMAND_CYCLES * (len(commands) + len(ENTRIES))
