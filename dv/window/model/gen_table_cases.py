@@ -17,7 +17,7 @@ ENABLED = 1 << STATUS_BITS["ENABLED"]
 CHECKING = 1 << STATUS_BITS["CHECKING"]
 ENTRIES = [(t, i) for t in TYPES for i in range(TABLE_MAX)]
 G_NAMES = ("GEOMETRY", "MODES", "TABLE_LEN")
-# watchdog cycles per host command, far above what a register access takes
+# watchdog cycles per host command
 COMMAND_CYCLES = 40
 
 
@@ -108,9 +108,9 @@ def case_reset_values():
 
     for seg, cycles in ((1, 1), (2, 3)):
         shadow.reset()
-        # The first write goes out in the first cycle after the reset, before the flush packet
-        # has ended, so it must be refused. Its read and the ERROR read are left to the register
-        # check, which knows whether the response came before the flush packet's last beat.
+        # The first write goes out in the first cycle after the reset and is refused if its
+        # response comes before the flush packet's last beat. Response latency is free, so its
+        # read and the ERROR read are left to the register check, which sees both cycles.
         early = table_address("z", 7)
         host = [["write", early, 0x1ABCDE], ["read", early, 0, 0], ["read", REG["ERROR"], 0, ~WRITE_REFUSED & ALL]]
         host += [["read", REG["CONTROL"], 0, ALL]] + geometry_reads(shadow)
@@ -192,7 +192,7 @@ def case_address_map():
     values = patterns(rng, len(offsets))
     for addr, value in zip(offsets, values):
         host += [["write_err", addr, value | junk(rng)], ["read_err", addr]]
-    # the same offsets again as partial writes, four to a burst, with reads between them
+    # partial writes, four to a burst
     for k in range(0, len(offsets), 4):
         group = offsets[k:k + 4]
         writes = [(a, int(rng.integers(0, 1 << 32)), int(rng.integers(1, 16)), SLVERR) for a in group]
@@ -227,7 +227,7 @@ def case_axi_stalls():
             shadow.write(addr, data, strobes)
         host.append(burst(gaps, (), [(a, shadow.value(a), ALL, OKAY) for a, _, _, _ in writes]))
 
-    # a write and a read of one entry together, the read offset from the write by a few cycles
+    # write and read of one entry together
     for aw, w, ar in ((0, 0, 0), (0, 0, 1), (0, 0, 2), (0, 0, 3), (1, 1, 0), (2, 2, 0), (0, 3, 0), (3, 0, 1),
                       (0, 0, 5), (0, 2, 2)):
         t, i = ENTRIES[int(rng.integers(len(ENTRIES)))]
@@ -237,7 +237,7 @@ def case_axi_stalls():
         shadow.write(addr, data)
         host.append(shadow.read(addr))
 
-    # one entry written twice with B held, then read, against a stream of reads of the same entries
+    # one entry written twice with B held
     t, i = ENTRIES[int(rng.integers(len(ENTRIES)))]
     addr = table_address(t, i)
     first, second = int(rng.integers(0, 1 << 32)), int(rng.integers(0, 1 << 32))
@@ -357,13 +357,13 @@ def case_refused():
                 shadow.write(command[1], command[2])
             cmds.append(command)
 
-        # an out-of-range entry written right before ENABLE, which the check must see
+        # out-of-range entry right before ENABLE
         bad = out_of_range(geom.tables["x"][3]).word()
         cmds.append(burst((0, 0, 0, 0, 0), [(entry_addr("x", 3), bad, FULL, OKAY), (REG["CONTROL"], 1, FULL, OKAY)]))
         shadow.write(entry_addr("x", 3), bad)
         cmds += refused_enable() + [shadow.read(entry_addr("x", 3))]
 
-        # the same on the last used Z entry with B held, after the X entry is put right
+        # last used Z entry, B held
         good = geom.tables["x"][3].word()
         last = entry_addr("z", z_len - 1)
         bad = out_of_range(geom.tables["z"][-1]).word()
@@ -375,7 +375,7 @@ def case_refused():
         # TARGET is in byte 2, so one strobed byte restores the entry
         cmds += [write(shadow, last, geom.tables["z"][-1].word() | 0xA5 << 24, 0x4), shadow.read(last)]
 
-        # an out-of-range entry just past LEN_X is not checked, and writes right behind ENABLE are refused
+        # unused entry before ENABLE, writes behind it
         unused = entry_addr("x", x_len)
         stray = out_of_range(geom.tables["x"][0]).word() | 0x1F
         behind = [(entry_addr("x", 5), 0x1ABCDE, FULL, OKAY), (REG["GEOMETRY"], 0x00100143, FULL, OKAY),
@@ -400,7 +400,7 @@ def case_refused():
             cmds += [refused_write(addr, data, strobes), ["read", REG["ERROR"], WRITE_REFUSED, WRITE_REFUSED],
                      shadow.read(addr)] + clear(WRITE_REFUSED)
 
-        # refused while disabled with the second X window in flight, also right behind the disable
+        # refused while a window is in flight
         cmds += [["wait_syn", "x", 1],
                  burst((0, 0, 0, 0, 0), [(REG["CONTROL"], 0, FULL, OKAY), (entry_addr("x", 0), 0x0, FULL, OKAY)]),
                  ["read", REG["ERROR"], WRITE_REFUSED, WRITE_REFUSED], shadow.read(entry_addr("x", 0))]
