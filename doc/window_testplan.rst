@@ -195,8 +195,9 @@ Cases
        enable waits for the X window to commit
    * - ``tables_reset_values``
      - every table entry and geometry register at its reset value after the power-on reset and
-       after two resets that follow a fill of every entry, and a table write in the first cycle
-       after a reset, before the flush packet has ended
+       after two resets that follow a fill of every entry, a table write in the first cycle
+       after a reset, before the flush packet has ended, and strobed writes after a reset, which
+       must merge with zeros and not with the patterns written before it
    * - ``tables_full_word``
      - a distinct pattern with the unused bits set in every entry, read back at once and after
        the other writes, twice in different orders, with geometry writes in between
@@ -209,7 +210,8 @@ Cases
    * - ``tables_axi_stalls``
      - table writes and reads back to back on all five channels, with gaps on ``AW``, ``W`` and
        ``AR`` and ``bready`` or ``rready`` held low, and a write and a read of one entry issued
-       together at offsets of 0 to 5 cycles
+       together at offsets of 0 to 5 cycles, and bursts of eight strobed writes to one or two
+       entries with reads of other entries along
    * - ``tables_refused``
      - an out-of-range entry written just before ENABLE, on the last used entry too, refuses
        the enable, one just past ``LEN_X`` does not, writes right behind ENABLE are refused, and
@@ -218,10 +220,13 @@ Cases
    * - ``tables_reset_mid_write``
      - resets at every phase of a table write with gaps and a held ``bready``, and four times
        while the enable check reads two 96-entry tables, each followed by a read of every entry
-       and of the geometry registers, ``CONTROL``, ``ERROR`` and ``STATUS``
+       and of the geometry registers, ``CONTROL``, ``ERROR`` and ``STATUS``. At the end an entry
+       not written since the reset reads 0, which is out of range, so the enable is refused until
+       it is written
    * - ``tables_end_to_end``
-     - 96-entry tables of both types written with partial strobes in shuffled order (over reset
-       zeros, over junk and over one wrong byte), then two experiments with dense corrections,
+     - after a fill of every entry with junk and a reset, 96-entry tables of both types written
+       with partial strobes in shuffled order (over reset zeros, over junk and over one wrong
+       byte), then two experiments with dense corrections,
        so a wrong stored bit changes a commit. Every entry is read four times while the commit
        engine walks the tables
    * - ``joined_decoder``
@@ -254,7 +259,10 @@ generator or the register check, with the design unchanged:
    * - case
      - planted fault, and what failed
    * - ``tables_reset_values``
-     - the shadow keeps its values over a reset, so the reads after the first reset fail
+     - the shadow keeps its values over a reset, so the reads after the first reset fail; the
+       strobed writes after the reset merged with the patterns of the first segment, so their
+       reads fail; a write before the flush packet's last beat taken as landed by the register
+       check, so it fails the read of that entry
    * - ``tables_full_word``
      - bits [31:21] of an entry kept, so every read-back fails
    * - ``tables_strobes``
@@ -262,17 +270,21 @@ generator or the register check, with the design unchanged:
    * - ``tables_address_map``
      - a write to 0x600 lands in ``TABLE_X[0]``, so the read of that entry fails
    * - ``tables_axi_stalls``
-     - strobes of the burst writes ignored, so the read-backs fail; with a read counting a write
-       whose response is valid in the cycle its address is taken as still pending, the register
-       check fails a read of the same entry
+     - strobes of the burst writes ignored, so the read-backs fail; the back-to-back strobed
+       writes to one entry applied in reverse order, so their reads fail; with a read counting a
+       write whose response is valid in the cycle its address is taken as still pending, the
+       register check fails a read of the same entry
    * - ``tables_refused``
      - the write right behind ENABLE taken as landed, so its read fails
    * - ``tables_reset_mid_write``
-     - the write cut by the reset taken as landed, so the reads after the reset fail
+     - the write cut by the reset taken as landed, so the reads after the reset fail; the entry
+       left at its reset value written as well, so the enable is not refused and the wait for
+       ENABLE_REFUSED runs out
    * - ``tables_end_to_end``
      - one SHIFT bit of ``TABLE_X[40]`` flipped in the model, so seven commit beats differ, and
        one ROUND field changed from 1 to 0, so the last Z commit, which covers one round,
-       differs
+       differs; the junk of the first segment taken as kept, so the read-back of the tables
+       fails
 
 Cover points
 ------------

@@ -99,7 +99,8 @@ def case_reset_values():
     rng, case, geom, plan = idle_case(
         "tables_reset_values", "Every TABLE_X and TABLE_Z entry reads 0 and the geometry registers read their "
         "reset values after the power-on reset and after two resets that follow a fill of every entry with a "
-        "distinct pattern; a table write in the first cycle after a reset is refused.", 2101)
+        "distinct pattern; a table write in the first cycle after a reset is refused, and strobed writes "
+        "after a reset merge with zeros.", 2101)
     shadow = Shadow()
     host = geometry_reads(shadow) + table_reads(shadow) + wait_idle() + table_reads(shadow)
     host += fill(rng, shadow) + [write(shadow, REG["GEOMETRY"], 0x00230C35), write(shadow, REG["TABLE_LEN"], 0x4A31)]
@@ -117,7 +118,13 @@ def case_reset_values():
         host += [r for r in table_reads(shadow) if r[1] != early] + wait_idle()
         host += [["read", early, 0, 0], ["write", REG["ERROR"], WRITE_REFUSED], ["read", REG["ERROR"], 0, ALL]]
         if seg == 1:
-            host += fill(rng, shadow, list(reversed(ENTRIES))) + table_reads(shadow)
+            # The entries still hold the patterns of the first segment wherever the design keeps
+            # them, and a strobed write must merge with the reset value instead.
+            for t, i in ENTRIES:
+                addr = table_address(t, i)
+                strobes = 1 + (3 * i + TYPES.index(t)) % 15
+                host += [write(shadow, addr, int(rng.integers(0, 1 << 32)), strobes), shadow.read(addr)]
+            host += table_reads(shadow) + fill(rng, shadow, list(reversed(ENTRIES))) + table_reads(shadow)
         host += [["wait_done"]]
         add_segment(case, geom, plan, host, reset={"cycles": cycles, "at": "host_done", "access": None})
     return case.finish()
@@ -251,6 +258,19 @@ def case_axi_stalls():
     host.append(burst((0, 0, 1, 0, 2), writes, reads))
     for addr, data, strobes, _ in writes:
         shadow.write(addr, data, strobes)
+
+    # strobed writes to one or two entries back to back, with reads of other entries along
+    for gaps in ((0, 0, 0, 0, 0), (0, 0, 2, 0, 1), (1, 0, 0, 0, 0)):
+        chosen = [table_address(t, i) for t, i in (ENTRIES[k] for k in rng.choice(len(ENTRIES), size=6,
+                                                                                   replace=False))]
+        targets, other = chosen[:2], chosen[2:]
+        writes = [(targets[k % 2 if gaps[2] else 0], int(rng.integers(0, 1 << 32)), strobes, OKAY)
+                  for k, strobes in enumerate((0x1, 0x2, 0x4, 0x3, 0x6, 0x5, 0x1, 0x4))]
+        reads = [(a, shadow.value(a), ALL, OKAY) for a in other]
+        host.append(burst(gaps, writes, reads))
+        for addr, data, strobes, _ in writes:
+            shadow.write(addr, data, strobes)
+        host += [shadow.read(a) for a in targets]
     host += table_reads(shadow) + [["wait_done"]]
     add_segment(case, geom, plan, host)
     return case.finish()
@@ -264,7 +284,8 @@ def case_reset_mid_write():
     rng, case, _, plan = idle_case(
         "tables_reset_mid_write", "Resets of the front end alone at every phase of a table write with stalls on "
         "every channel and while the enable check reads two full tables; after each reset every entry reads 0 "
-        "and the geometry registers, CONTROL and ERROR read their reset values.", 2106)
+        "and the geometry registers, CONTROL and ERROR read their reset values, and the enable check "
+        "takes an entry not written since the reset as zero.", 2106)
     geom = Geometry(w=4, c=2, rb={"x": 2, "z": 3}, z=40, timeout=TIMEOUT)
     geom.tables = valid_tables(rng, geom)
     shadow = Shadow()
@@ -302,7 +323,25 @@ def case_reset_mid_write():
         reset = {"cycles": 2 + seg % 3, "at": {"host": cut, "plus": plus}, "access": None}
         case.cycles += 2000
 
-    host = after_reset() + wait_idle() + fill(rng, shadow, ENTRIES[::17]) + [["wait_done"]]
+    # Every used entry but the last Z one is written again after the reset. That one reads 0, a
+    # boundary entry with TARGET 0, which is out of range, so the check must refuse the enable
+    # until it is written.
+    host = after_reset() + wait_idle() + fill(rng, shadow, ENTRIES[::17])
+    last = table_address("z", TABLE_MAX - 1)
+    for t in TYPES:
+        for i, entry in enumerate(geom.tables[t]):
+            if table_address(t, i) != last:
+                host.append(write(shadow, table_address(t, i), entry.word()))
+    for name, word in (("GEOMETRY", geom.geometry_word()), ("MODES", geom.modes_word()),
+                       ("TABLE_LEN", geom.table_len_word())):
+        host.append(write(shadow, REG[name], word))
+    host += [shadow.read(last), ["write", REG["CONTROL"], 1],
+             ["wait_reg", REG["ERROR"], ENABLE_REFUSED, ENABLE_REFUSED, 4000], ["wait_status", 0, 3, 4000],
+             ["write", REG["ERROR"], ENABLE_REFUSED], ["write", REG["CONTROL"], 0],
+             write(shadow, last, geom.tables["z"][-1].word()), ["write", REG["CONTROL"], 1],
+             ["wait_status", 1, 3, 4000], ["read", REG["ERROR"], 0, ALL], ["write", REG["CONTROL"], 0],
+             ["wait_status", 0, 3, 4000]]
+    host += table_reads(shadow) + [["wait_done"]]
     add_segment(case, Geometry(), plan, host, reset=reset)
     return case.finish()
 
@@ -452,7 +491,8 @@ def byte_writes(rng, addr, value):
 def case_end_to_end():
     seed = 2108
     rng = np.random.default_rng(seed)
-    case = Case("tables_end_to_end", "96-entry tables of both types written entry by entry with partial strobes "
+    case = Case("tables_end_to_end", "After a fill of every entry with junk and a reset, 96-entry tables of both "
+                "types written entry by entry with partial strobes "
                 "(fresh entries, entries over junk and entries with one wrong byte put right), in shuffled order, "
                 "then two experiments with dense corrections, so a wrong stored bit changes a commit; the "
                 "tables are read back while the commits run and at the end.", seed, 85, 75)
@@ -488,8 +528,12 @@ def case_end_to_end():
         return (wait_idle() + [["write", REG["IRQ_ENABLE"], 0x3FF]] + commands + enable_commands()
                 + table_reads(shadow) * 4 + final_commands(front, 0x3FF) + table_reads(shadow))
 
-    case.segment(geom, rounds, plan, host)
-    case.cycles += COMMAND_CYCLES * (len(commands) + len(ENTRIES))
+    # junk in every entry first, so a fresh entry that kept it after the reset would change commits
+    stale = Shadow()
+    junk_fill = wait_idle() + [write(stale, table_address(t, i), int(rng.integers(0, 1 << 32))) for t, i in ENTRIES]
+    add_segment(case, Geometry(), DecoderPlan(rng, lambda k, i, w: ([0] * 24, 1)), junk_fill + [["wait_done"]])
+    case.segment(geom, rounds, plan, host, reset={"cycles": 2, "at": "host_done", "access": None})
+    case.cycles += COMMAND_CYCLES * (len(commands) + 5 * len(ENTRIES))
     return case.finish()
 
 
