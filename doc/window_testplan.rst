@@ -345,7 +345,7 @@ shows only that a window was lost, not why. Three points have to look further in
    * - a geometry or table write refused while enabled, and a table write refused while the
        block is disabled and busy
      - ``cover_write_refused_enabled``, ``cover_table_write_refused_busy``
-     - ``registers``
+     - ``registers``, ``tables_refused``
    * - the ring full, and ``s_rnd`` held off at a round boundary because of it
      - ``cover_ring_full``, ``cover_ring_full_stall``
      - ``full_ring``, ``wr2_rate_c1``, ``wr5_only_x``, ``wr5_only_z``
@@ -389,7 +389,8 @@ shows only that a window was lost, not why. Three points have to look further in
      - ``registers``, every case with errors and ``IRQ_ENABLE`` set
    * - a table write with some but not all byte strobes
      - ``cover_table_write_strobed``
-     - ``tables_strobes``, ``tables_end_to_end``, ``tables_axi_stalls``, ``tables_refused``
+     - ``tables_strobes``, ``tables_end_to_end``, ``tables_reset_values``, ``tables_axi_stalls``,
+       ``tables_refused``
    * - a read past entry 95 of a table gets ``SLVERR``
      - ``cover_table_past_end``
      - ``tables_address_map``
