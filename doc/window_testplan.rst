@@ -213,8 +213,9 @@ Cases
        together at offsets of 0 to 5 cycles, and bursts of eight strobed writes to one or two
        entries with reads of other entries along
    * - ``tables_refused``
-     - an out-of-range entry written just before ENABLE, on the last used entry too, refuses
-       the enable, one just past ``LEN_X`` does not, writes right behind ENABLE are refused, and
+     - an out-of-range entry written just before ENABLE, at entry 0, 1, 3 and the last used
+       entry and with the bad byte strobed alone, refuses the enable, one just past ``LEN_X``
+       does not, writes right behind ENABLE are refused, and
        so are writes with any strobes while enabled and while disabled with a window in flight.
        Reads of other entries run along with the writes and while the check reads the tables
    * - ``tables_reset_mid_write``
@@ -275,7 +276,8 @@ generator or the register check, with the design unchanged:
        write whose response is valid in the cycle its address is taken as still pending, the
        register check fails a read of the same entry
    * - ``tables_refused``
-     - the write right behind ENABLE taken as landed, so its read fails
+     - the write right behind ENABLE taken as landed, so its read fails; the strobed bad bytes
+       written before ENABLE taken as lost, so the read after the refused enable fails
    * - ``tables_reset_mid_write``
      - the write cut by the reset taken as landed, so the reads after the reset fail; the entry
        left at its reset value written as well, so the enable is not refused and the wait for

@@ -414,6 +414,15 @@ def case_refused():
         # TARGET is in byte 2, so one strobed byte restores the entry
         cmds += [write(shadow, last, geom.tables["z"][-1].word() | 0xA5 << 24, 0x4), shadow.read(last)]
 
+        # first and last used entries, some with the bad byte alone right before ENABLE
+        for t, i, strobes in (("x", 0, 0x4), ("z", 0, FULL), ("x", x_len - 1, 0x4), ("z", 1, 0x4)):
+            addr = entry_addr(t, i)
+            bad = out_of_range(geom.tables[t][i]).word()
+            cmds.append(burst((0, 0, 0, 0, 0), [(addr, bad, strobes, OKAY), (REG["CONTROL"], 1, FULL, OKAY)]))
+            shadow.write(addr, bad, strobes)
+            cmds += refused_enable() + [shadow.read(addr), write(shadow, addr, geom.tables[t][i].word()),
+                                        shadow.read(addr)]
+
         # unused entry before ENABLE, writes behind it
         unused = entry_addr("x", x_len)
         stray = out_of_range(geom.tables["x"][0]).word() | 0x1F
