@@ -46,7 +46,6 @@ PNR_SET_cfg_loader :=
 PNR_SET_bank_mgr :=
 PNR_SET_msg_store :=
 PNR_SET_vn_array :=
-PNR_SET_window_csr :=
 # The stream units at 2 lanes have about 2,500 port bits for 8,600 cells. We lower the
 # utilization so the die edge has room for every pin.
 PNR_SET_stream := CORE_UTILIZATION=25
@@ -58,11 +57,14 @@ PNR_SET_stream := CORE_UTILIZATION=25
 # macro cluster found).
 PNR_SET_bank_load := CORE_UTILIZATION=30 \
   'CTS_ARGS=-sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 \
-  -macro_clustering_max_diameter 20'
+  -macro_clustering_max_diameter 20' \
+  PRE_GLOBAL_ROUTE_TCL=$(CURDIR)/syn/pnr_grt_adjust.tcl
 # window_stream: with the port budget its outputs must not change before 185 ps at BC, and the
 # extracted clock wires after routing make its launching flops see the clock about 15 ps
 # earlier than the estimate the hold repair works on. The repair keeps 40 ps in hand.
 PNR_SET_window_stream := HOLD_SLACK_MARGIN=40
+# window_csr has the same port budget, so it keeps the same hold margin.
+PNR_SET_window_csr := HOLD_SLACK_MARGIN=40
 
 # Runs whose port delays refer to the clock of the neighbouring units (CBP_UNIT_PORTS in
 # syn/constraints.sdc). The runs finished before the budget existed keep the ideal port clock
