@@ -187,4 +187,32 @@ module cbp_bank_mgr_chk
   a_prior_latency :
   assert property (disable iff (!rst_n || reset_seen) !rd_delay[1] |-> $stable(prior_data));
 
+  // Antecedents
+  a_tready_low_in_reset_armed :
+  cover property (!rst_n);
+  a_tready_after_reset_armed :
+  cover property (rst_n && reset_seen && !hold_off);
+  a_tready_hold_off_armed :
+  cover property (disable iff (!rst_n) hold_off_expected);
+  a_tvalid_held_armed :
+  cover property (disable iff (!rst_n) s_cfg_tvalid && !s_cfg_tready);
+  a_final_in_time_armed :
+  cover property (disable iff (!rst_n) tlast_seen);
+  a_tready_low_finishing_armed :
+  cover property (disable iff (!rst_n) tlast_seen && loading);
+  a_done_after_commit_armed :
+  cover property (disable iff (!rst_n) commit);
+  a_builder_idle_at_ok_armed :
+  cover property (disable iff (!rst_n) commit && commit_code == 4'(TBL_OK));
+  a_no_swap_during_load_armed :
+  cover property (disable iff (!rst_n) image_busy);
+  a_bank0_protected_armed :
+  cover property (disable iff (!rst_n) bank0_write);
+  a_bank1_protected_armed :
+  cover property (disable iff (!rst_n) bank1_write);
+  a_sched_latency_armed :
+  cover property (disable iff (!rst_n || reset_seen) !sched_req_delay[1]);
+  a_prior_latency_armed :
+  cover property (disable iff (!rst_n || reset_seen) !rd_delay[1]);
+
 endmodule

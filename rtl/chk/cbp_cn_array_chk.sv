@@ -158,4 +158,40 @@ module cbp_cn_array_chk
     else $error("slot %0d message address out of range", slot);
   end
 
+  // Antecedents
+  for (genvar row = 0; row < MB_MAX; row++) begin : g_row_armed
+    first_piece_clears_ready_armed :
+    cover property (@(posedge clk) disable iff (!rst_n) first_issue[row]);
+    last_piece_sets_ready_armed :
+    cover property (@(posedge clk) disable iff (!rst_n) last_issue[row]);
+    ready_rises_after_last_piece_armed :
+    cover property (@(posedge clk) disable iff (!rst_n) $rose(row_ready[row]));
+    ready_holds_armed :
+    cover property (@(posedge clk) disable iff (!rst_n) row_ready[row] && !first_issue[row]);
+    vn_reads_ready_row_armed :
+    cover property (@(posedge clk) disable iff (!rst_n) vn_read[row]);
+    ready_row_ordered_armed :
+    cover property (@(posedge clk) disable iff (!rst_n) row_ready[row] && $past(row_ready[row]));
+  end
+
+  check_follows_pass_end_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) check_valid);
+  pass_end_gives_check_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_cn && issue_cmd.pass_last);
+  tag_rows_distinct_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_cmd.valid && (&issue_cmd.row_valid));
+  rows_in_range_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_cmd.valid);
+  arrive_messages_in_range_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) arrive_cn);
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_armed
+    entry_has_row_armed :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        issue_cmd.valid && issue_cmd.slot[slot].valid);
+    entry_address_in_range_armed :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        issue_cmd.valid && issue_cmd.slot[slot].valid);
+  end
+
 endmodule

@@ -49,4 +49,8 @@ module cbp_colmap_chk
       read_valid |-> read_word < WORD_W'(BANK_WORDS))
   else $error("posterior read of word 3");
 
+  // Antecedents
+  a_read_word_range_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) read_valid);
+
 endmodule

@@ -104,4 +104,38 @@ module cbp_csr_chk
   a_swap_with_b :
   assert property (disable iff (!rst_n) swap_req |-> bvalid && !$past(bvalid));
 
+  // Antecedents
+  a_ready_low_in_reset_armed :
+  cover property (!rst_n);
+  a_ready_after_reset_armed :
+  cover property (rst_n && reset_seen);
+  a_bvalid_held_armed :
+  cover property (disable iff (!rst_n) bvalid && !bready);
+  a_rvalid_held_armed :
+  cover property (disable iff (!rst_n) rvalid && !rready);
+  a_awvalid_held_armed :
+  cover property (disable iff (!rst_n) awvalid && !awready);
+  a_wvalid_held_armed :
+  cover property (disable iff (!rst_n) wvalid && !wready);
+  a_arvalid_held_armed :
+  cover property (disable iff (!rst_n) arvalid && !arready);
+  a_one_write_armed :
+  cover property (disable iff (!rst_n) awvalid && awready);
+  a_one_wdata_armed :
+  cover property (disable iff (!rst_n) wvalid && wready);
+  a_one_read_armed :
+  cover property (disable iff (!rst_n) arvalid && arready);
+  a_b_answers_write_armed :
+  cover property (disable iff (!rst_n) bvalid);
+  a_r_answers_read_armed :
+  cover property (disable iff (!rst_n) rvalid);
+  a_b_not_repeated_armed :
+  cover property (disable iff (!rst_n) bvalid && bready);
+  a_r_not_repeated_armed :
+  cover property (disable iff (!rst_n) rvalid && rready);
+  a_swap_pulse_armed :
+  cover property (disable iff (!rst_n) swap_req);
+  a_swap_with_b_armed :
+  cover property (disable iff (!rst_n) swap_req);
+
 endmodule

@@ -175,6 +175,30 @@ module cbp_egress_chk
       (!status_expected || m_cor_tdata[ST_EXPORT_SKIPPED] == skip_pending_q))
   else $error("export skip event outside a handoff or not matching the status beat");
 
+  // Antecedents
+  reset_quiet_armed :
+  cover property (disable iff (1'b0) !rst_n);
+  cor_valid_held_armed :
+  cover property (cor_stall);
+  cor_payload_stable_armed :
+  cover property (cor_stall);
+  one_correction_per_handoff_armed :
+  cover property (handoff);
+  cor_last_on_status_armed :
+  cover property (m_cor_tvalid);
+  cor_status_user_armed :
+  cover property (m_cor_tvalid);
+  cor_status_seq_armed :
+  cover property (m_cor_tvalid);
+  result_held_armed :
+  cover property (result_stall);
+  result_age_counts_armed :
+  cover property (result_stall);
+  age_counts_armed :
+  cover property (m_cor_tvalid && !handoff);
+  age_after_handoff_armed :
+  cover property (handoff);
+
   if (POSTERIOR_EXPORT) begin : g_export
     logic                       post_accept;
     logic                       post_stall;
@@ -245,6 +269,24 @@ module cbp_egress_chk
     free_after_last_beat :
     assert property (post_accept && m_post_tlast && !copy |=> exp_free)
     else $error("export buffer not free after the last beat");
+
+    // Antecedents
+    post_valid_held_armed :
+    cover property (post_stall);
+    post_payload_stable_armed :
+    cover property (post_stall);
+    post_last_on_final_beat_armed :
+    cover property (m_post_tvalid);
+    post_user_constant_armed :
+    cover property (post_continues);
+    free_while_sending_armed :
+    cover property (post_open_q);
+    copy_into_free_buffer_armed :
+    cover property (copy);
+    commit_after_writes_armed :
+    cover property (exp_commit);
+    free_after_last_beat_armed :
+    cover property (post_accept && m_post_tlast && !copy);
   end else begin : g_no_export
     logic unused_ready;
     logic export_quiet;

@@ -222,4 +222,28 @@ module cbp_ingress_chk
   assert property (events_ok)
   else $error("syndrome, tag or gap event outside a last beat");
 
+  // Antecedents
+  reset_not_ready_armed :
+  cover property (disable iff (1'b0) !rst_n);
+  upstream_valid_held_armed :
+  cover property (upstream_stall);
+  upstream_payload_stable_armed :
+  cover property (upstream_stall);
+  entry_after_last_beat_armed :
+  cover property (last_accept);
+  take_only_valid_armed :
+  cover property (syn_take);
+  entry_held_until_take_armed :
+  cover property (entry_waits);
+  entry_leaves_at_take_armed :
+  cover property (syn_take);
+  age_counts_armed :
+  cover property (entry_waits);
+  age_never_zero_armed :
+  cover property (syn_valid);
+  rejected_matches_tags_armed :
+  cover property (syn_valid);
+  rejection_over_all_zero_armed :
+  cover property (syn_valid);
+
 endmodule

@@ -244,4 +244,44 @@ module cbp_iter_ctrl_chk
   no_command_after_stop :
   assert property (@(posedge clk) disable iff (!rst_n) sel.stop |=> !cmd.cmd.valid);
 
+  // Antecedents
+  one_take_per_decode_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) syn.take);
+  take_when_due_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) start_due);
+  epoch_at_start_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) syn.take);
+  epoch_at_stop_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) sel.stop);
+  epoch_at_restart_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) restart_sweep);
+  command_epoch_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd.cmd.valid);
+  cn_start_on_time_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) cn_first);
+  cn_start_not_missed_armed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (now_q == cn_due_q) && decoding_q && !cn_due_open_q && !sel.stop);
+  cn_back_to_back_armed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cmd.cmd.valid && cmd.cmd.pass == PASS_CN && !cmd.cmd.pass_last);
+  vn_rows_ready_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd.cmd.valid && cmd.cmd.pass == PASS_VN);
+  vn_no_idle_wait_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) vn_after_gap);
+  open_within_deadline_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) cn_first && !cn_seen_q);
+  iteration_within_deadline_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) vn_first);
+  restart_within_deadline_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) restart_sweep);
+  command_before_cutoff_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd.cmd.valid);
+  stop_at_check_or_open_cut_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) sel.stop);
+  candidate_at_check_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) sel.cand_valid);
+  no_command_after_stop_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) sel.stop);
+
 endmodule

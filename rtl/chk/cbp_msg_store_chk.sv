@@ -132,6 +132,25 @@ module cbp_msg_store_chk
     a_sum_idle_slot :
     assert property (@(posedge clk) disable iff (!rst_n)
         !sum_cmd.valid |-> !sum_cmd.slot[slot].valid);
+
+    // Antecedents
+    a_issue_entry_range_armed :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        issue_cmd.valid && issue_cmd.slot[slot].valid);
+    a_read_returns_last_write_armed :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        history[1].valid && (history[1].pass == PASS_CN) && history[1].slot[slot].valid &&
+        !history[1].c2v_zero);
+    a_write_only_current_vn_armed :
+    cover property (@(posedge clk) disable iff (!rst_n) write_req[slot]);
+    a_v2c_lanes_armed :
+    cover property (@(posedge clk) disable iff (!rst_n) v2c_cmd.valid);
+    a_sum_lanes_armed :
+    cover property (@(posedge clk) disable iff (!rst_n) sum_cmd.valid);
+    a_v2c_idle_slot_armed :
+    cover property (@(posedge clk) disable iff (!rst_n) !v2c_cmd.valid);
+    a_sum_idle_slot_armed :
+    cover property (@(posedge clk) disable iff (!rst_n) !sum_cmd.valid);
   end
 
   // Copies of the command presented by the node arrays
@@ -170,5 +189,31 @@ module cbp_msg_store_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       history[DEPTH].valid && (history[DEPTH].pass == PASS_VN) &&
       (history[DEPTH].epoch == current_epoch) |-> sum_cmd.valid);
+
+  // Antecedents
+  a_issue_z_range_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_cmd.valid);
+  a_var_aligned_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) var_cmd_in.valid);
+  a_var_present_armed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      history[STG_VAR].valid && (history[STG_VAR].pass == PASS_CN));
+  a_c2v_aligned_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) c2v_cmd_in.valid);
+  a_c2v_present_armed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      history[STG_C2V_CHK].valid && (history[STG_C2V_CHK].pass == PASS_VN) &&
+      (history[STG_C2V_CHK].epoch == current_epoch));
+  a_v2c_pass_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) v2c_cmd.valid);
+  a_v2c_present_armed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      history[DEPTH].valid && (history[DEPTH].pass == PASS_CN));
+  a_sum_pass_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) sum_cmd.valid);
+  a_sum_present_armed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      history[DEPTH].valid && (history[DEPTH].pass == PASS_VN) &&
+      (history[DEPTH].epoch == current_epoch));
 
 endmodule

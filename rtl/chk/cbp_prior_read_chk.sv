@@ -55,4 +55,12 @@ module cbp_prior_read_chk
   read_write_banks_differ :
   assert property (disable iff (!rst_n) (|rd_valid) |-> !(|prior_clash) && !(|str_clash));
 
+  // Antecedents
+  context_stable_at_read_armed :
+  cover property (disable iff (!rst_n) (|rd_valid));
+  context_copies_agree_armed :
+  cover property (disable iff (!rst_n) context_seen);
+  read_write_banks_differ_armed :
+  cover property (disable iff (!rst_n) (|rd_valid));
+
 endmodule

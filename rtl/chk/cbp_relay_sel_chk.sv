@@ -104,4 +104,36 @@ module cbp_relay_sel_chk
       post.rd_valid && post.rd_word == '0 |=> post.rd_valid && post.rd_word == 2'd1 ##1
       post.rd_valid && post.rd_word == 2'd2);
 
+  // Antecedents
+  start_when_idle_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) sel.start);
+  one_stop_per_decode_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) sel.stop);
+  handoff_after_stop_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) sel.handoff);
+  handoff_moves_result_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) sel.handoff);
+  result_leaves_once_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) result_moves);
+  direct_result_next_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) sel.start && sel.direct);
+  result_at_stop_plus_9_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) sel.stop);
+  result_not_early_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) result.valid && !$past(result.valid));
+  result_held_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) result.valid && !result.ready);
+  candidate_weight_known_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) sel.cand_valid);
+  stop_reads_candidate_copy_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) sel.cand_valid && sel.stop);
+  candidates_apart_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) sel.cand_valid);
+  export_commit_time_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) exp.commit);
+  export_three_words_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) exp.wr_valid && exp.wr_word == '0);
+  read_words_in_order_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) post.rd_valid && post.rd_word == '0);
+
 endmodule

@@ -26,4 +26,12 @@ module cbp_sched_fetch_chk #(
   a_no_pop_when_empty :
   assert property (@(posedge clk) disable iff (!rst_n) count == '0 |-> !pop);
 
+  // Antecedents
+  a_no_request_when_full_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) committed == CNT_W'(DEPTH));
+  a_no_push_when_full_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) !flush && count == CNT_W'(DEPTH));
+  a_no_pop_when_empty_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) count == '0);
+
 endmodule

@@ -195,4 +195,20 @@ module cbp_top_chk
   assert property (load_busy || load_first |=> $stable(active_bank))
   else $error("bank swap took effect during a load");
 
+  // Antecedents
+  correction_has_syndrome_armed :
+  cover property (m_cor_tvalid);
+  correction_sequence_armed :
+  cover property (m_cor_tvalid);
+  status_sequence_armed :
+  cover property (m_cor_tvalid && m_cor_tlast);
+  status_is_25th_armed :
+  cover property (m_cor_tvalid);
+  correction_within_budget_armed :
+  cover property (ready_always_q);
+  no_load_start_on_bound_bank_armed :
+  cover property (load_first);
+  no_swap_during_load_armed :
+  cover property (load_busy || load_first);
+
 endmodule

@@ -318,7 +318,56 @@ module cbp_vn_array_chk
       assert property (@(posedge clk) disable iff (!rst_n)
           a_sum[k] && a_word[k] == WORD_W'(w) |-> sums[w] < COUNT_W'(COL_WEIGHT_MAX))
       else $error("slot %0d word %0d summed more than %0d blocks", k, w, COL_WEIGHT_MAX);
+
+      a_column_weight_armed :
+      cover property (@(posedge clk) disable iff (!rst_n) a_sum[k] && a_word[k] == WORD_W'(w));
     end
+  end
+
+  // Antecedents
+  a_sweep_word1_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_sweep.valid && cmd_sweep.word == 2'd0);
+  a_sweep_word2_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_sweep.valid && cmd_sweep.word == 2'd1);
+  a_sweep_start_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_sweep.valid && cmd_sweep.word != '0);
+  a_sweep_last_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_sweep.valid);
+  a_sweep_kind_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) cmd_sweep.valid);
+  a_sweep_idle_kind_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) !cmd_sweep.valid);
+  a_prior_owner_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) sweep_request);
+  a_sum_aligned_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) sum_cmd.valid && sum_cmd.pass == PASS_VN);
+  a_sum_present_armed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cmd_delay[DELAY-1].valid && cmd_delay[DELAY-1].pass == PASS_VN
+      && cmd_delay[DELAY-1].epoch == cmd_epoch);
+  a_early_lane_mask_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) a_sweep || a_sum != '0);
+
+  for (genvar k = 0; k < SLOTS; k++) begin : g_armed
+    a_early_select_armed :
+    cover property (@(posedge clk) disable iff (!rst_n) a_sweep || a_sum[k]);
+    a_c2v_range_armed :
+    cover property (@(posedge clk) disable iff (!rst_n) a_sum[k]);
+    a_post_range_armed :
+    cover property (@(posedge clk) disable iff (!rst_n) b_fin_write[k] || b_sweep_write);
+    a_total_range_armed :
+    cover property (@(posedge clk) disable iff (!rst_n) var_cmd.valid && var_cmd.pass == PASS_CN);
+    a_idle_lane_armed :
+    cover property (@(posedge clk) disable iff (!rst_n) var_cmd.valid && var_cmd.pass == PASS_CN);
+    a_stale_sum_armed :
+    cover property (@(posedge clk) disable iff (!rst_n) stale_now[DELAY-1]);
+    a_stale_fin_armed :
+    cover property (@(posedge clk) disable iff (!rst_n) stale_now[DELAY]);
+    a_fin_follows_sum_armed :
+    cover property (@(posedge clk) disable iff (!rst_n) b_fin_write[k]);
+    a_fin_not_sweep_armed :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        sum_cmd.valid && sum_cmd.pass == PASS_VN && sum_cmd.slot[k].valid && !stale_now[DELAY-1]);
   end
 
 endmodule

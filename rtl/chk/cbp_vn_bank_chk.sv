@@ -88,4 +88,16 @@ module cbp_vn_bank_chk
   ))
   else $error("posterior state changed without a finalize or sweep");
 
+  // Antecedents
+  a_mu_range_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) written);
+  a_total_range_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) written);
+  a_sigma_range_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) started);
+  a_sigma_kept_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) started && !a_sum && !a_sweep);
+  a_state_kept_armed :
+  cover property (@(posedge clk) disable iff (!rst_n) started && !written);
+
 endmodule
