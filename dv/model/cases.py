@@ -313,6 +313,18 @@ def swap_refused_script(host):
     host.write("CONTROL", 1 << 1)
 
 
+def register_overlap_script(host):
+    """Each second write or read is offered while the first response is held back."""
+    irq_enable = REG["IRQ_ENABLE"]
+    for stall in (1, 3):
+        host.cmd(f"write_pair {irq_enable:02x} 15 {irq_enable:02x} ffffffea {stall}")
+        host.cmd(f"read_pair {irq_enable:02x} 2a ffffffff {REG['ID']:02x} {ID_VALUE:x} ffffffff "
+                 f"{stall}")
+        host.cmd(f"write_pair {REG['ERROR']:02x} ffffffff {irq_enable:02x} 0 {stall}")
+        host.cmd(f"read_pair {irq_enable:02x} 0 ffffffff {REG['BUDGET']:02x} "
+                 f"{cm.Settings().budget:x} ffffffff {stall}")
+
+
 def final_reads(host, outcomes, final, exact, export):
     decoded = [o for o in outcomes if o.decode is not None]
     host.read("CNT_SYNDROMES", len(outcomes))
@@ -436,6 +448,8 @@ def write_case(folder, defn, build):
         register_script(host, relay, export)
     elif script == "swap_refused":
         swap_refused_script(host)
+    elif script == "register_overlap":
+        register_overlap_script(host)
 
     reset = defn.get("reset")
     settings = cm.Settings()

@@ -113,6 +113,117 @@ module tb_host
     s_axil_rready = 1'b0;
   endtask
 
+  // Overlapping requests
+  // The second request goes on the bus in the cycle after the first one's handshakes, and the
+  // first response is then held back for stall cycles, so the slave must keep its response
+  // valid and the master must keep its second request on the bus.
+  task automatic axil_write_pair(
+      input logic [AXIL_ADDR_W-1:0] first_addr, input logic [AXIL_DATA_W-1:0] first_data,
+      input logic [AXIL_ADDR_W-1:0] second_addr, input logic [AXIL_DATA_W-1:0] second_data,
+      input int stall, input int line);
+    bit address_done;
+    bit data_done;
+    bit answered;
+    int held;
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr  = first_addr;
+    s_axil_wvalid  = 1'b1;
+    s_axil_wdata   = first_data;
+    s_axil_wstrb   = '1;
+    while (s_axil_awvalid || s_axil_wvalid) begin
+      @(posedge clk);
+      address_done = s_axil_awvalid && s_axil_awready;
+      data_done = s_axil_wvalid && s_axil_wready;
+      @(negedge clk);
+      if (address_done) s_axil_awvalid = 1'b0;
+      if (data_done) s_axil_wvalid = 1'b0;
+    end
+
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr = second_addr;
+    s_axil_wvalid = 1'b1;
+    s_axil_wdata = second_data;
+    answered = 0;
+    held = 0;
+    while (!answered) begin
+      @(posedge clk);
+      address_done = s_axil_awvalid && s_axil_awready;
+      data_done = s_axil_wvalid && s_axil_wready;
+      if (s_axil_bvalid && s_axil_bready) begin
+        tb_pkg::check(s_axil_bresp == RESP_OKAY, $sformatf(
+                      "host.txt command %0d: first write response %0d", line, s_axil_bresp));
+        answered = 1;
+      end else if (s_axil_bvalid) begin
+        held++;
+      end
+      @(negedge clk);
+      if (address_done) s_axil_awvalid = 1'b0;
+      if (data_done) s_axil_wvalid = 1'b0;
+      s_axil_bready = !answered && held >= stall;
+    end
+
+    while (s_axil_awvalid || s_axil_wvalid) begin
+      @(posedge clk);
+      address_done = s_axil_awvalid && s_axil_awready;
+      data_done = s_axil_wvalid && s_axil_wready;
+      @(negedge clk);
+      if (address_done) s_axil_awvalid = 1'b0;
+      if (data_done) s_axil_wvalid = 1'b0;
+    end
+    s_axil_bready = 1'b1;
+    do @(posedge clk); while (!s_axil_bvalid);
+    tb_pkg::check(s_axil_bresp == RESP_OKAY, $sformatf(
+                  "host.txt command %0d: second write response %0d", line, s_axil_bresp));
+    @(negedge clk);
+    s_axil_bready = 1'b0;
+  endtask
+
+  task automatic axil_read_pair(input logic [AXIL_ADDR_W-1:0] first_addr,
+                                input logic [AXIL_ADDR_W-1:0] second_addr, input int stall,
+                                output logic [AXIL_DATA_W-1:0] first_data,
+                                output logic [AXIL_DATA_W-1:0] second_data, input int line);
+    bit answered;
+    bit taken;
+    int held;
+    s_axil_arvalid = 1'b1;
+    s_axil_araddr  = first_addr;
+    do @(posedge clk); while (!s_axil_arready);
+    @(negedge clk);
+
+    s_axil_araddr = second_addr;
+    answered = 0;
+    taken = 0;
+    held = 0;
+    while (!answered) begin
+      @(posedge clk);
+      taken = taken || s_axil_arvalid && s_axil_arready;
+      if (s_axil_rvalid && s_axil_rready) begin
+        tb_pkg::check(s_axil_rresp == RESP_OKAY, $sformatf(
+                      "host.txt command %0d: first read response %0d", line, s_axil_rresp));
+        first_data = s_axil_rdata;
+        answered   = 1;
+      end else if (s_axil_rvalid) begin
+        held++;
+      end
+      @(negedge clk);
+      if (taken) s_axil_arvalid = 1'b0;
+      s_axil_rready = !answered && held >= stall;
+    end
+
+    if (!taken) begin
+      do @(posedge clk); while (!s_axil_arready);
+      @(negedge clk);
+      s_axil_arvalid = 1'b0;
+    end
+    s_axil_rready = 1'b1;
+    do @(posedge clk); while (!s_axil_rvalid);
+    tb_pkg::check(s_axil_rresp == RESP_OKAY, $sformatf(
+                  "host.txt command %0d: second read response %0d", line, s_axil_rresp));
+    second_data = s_axil_rdata;
+    @(negedge clk);
+    s_axil_rready = 1'b0;
+  endtask
+
   task automatic load_image(input string file);
     tb_pkg::text_file image;
     image = new({tb_pkg::tc.folder, "/", file});
@@ -590,6 +701,36 @@ module tb_host
                       ));
       end
       "read_at": read_at(tokens, line);
+      "write_pair": begin
+        axil_write_pair(AXIL_ADDR_W'(tb_pkg::hex_value(tokens[1])), AXIL_DATA_W'(tb_pkg::hex_value(
+                        tokens[2])), AXIL_ADDR_W'(tb_pkg::hex_value(tokens[3])),
+                        AXIL_DATA_W'(tb_pkg::hex_value(tokens[4])), tb_pkg::dec_value(tokens[5]),
+                        line);
+      end
+      "read_pair": begin
+        axil_read_pair(AXIL_ADDR_W'(tb_pkg::hex_value(tokens[1])), AXIL_ADDR_W'(tb_pkg::hex_value(
+                       tokens[4])), tb_pkg::dec_value(tokens[7]), data, value, line);
+        tb_pkg::check((data & AXIL_DATA_W'(tb_pkg::hex_value(tokens[3]
+                      ))) == (AXIL_DATA_W'(tb_pkg::hex_value(tokens[2]
+                      )) & AXIL_DATA_W'(tb_pkg::hex_value(tokens[3]))), $sformatf(
+                      "host.txt command %0d: first read %s gave %08h, expected %s mask %s",
+                      line,
+                      tokens[1],
+                      data,
+                      tokens[2],
+                      tokens[3]
+                      ));
+        tb_pkg::check((value & AXIL_DATA_W'(tb_pkg::hex_value(tokens[6]
+                      ))) == (AXIL_DATA_W'(tb_pkg::hex_value(tokens[5]
+                      )) & AXIL_DATA_W'(tb_pkg::hex_value(tokens[6]))), $sformatf(
+                      "host.txt command %0d: second read %s gave %08h, expected %s mask %s",
+                      line,
+                      tokens[4],
+                      value,
+                      tokens[5],
+                      tokens[6]
+                      ));
+      end
       "irq": begin
         tb_pkg::irq_expected  = tb_pkg::dec_value(tokens[1]) != 0;
         tb_pkg::irq_check_due = 1;
@@ -613,6 +754,8 @@ module tb_host
       "irq": return 1;
       "load_start", "load_cut": return 1;
       "read_at": return 4;
+      "write_pair": return 5;
+      "read_pair": return 7;
       default: return swap_arguments_of(command);
     endcase
   endfunction
