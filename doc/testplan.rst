@@ -40,6 +40,37 @@ out, so the merge of both builds needs no exclusion for it. Code that cannot be 
 the build that runs it is listed in ``dv/cov/exclusions.txt`` with its reason. An
 exclusion whose code is hit, or that matches nothing, fails the run.
 
+Assertion antecedents
+---------------------
+
+An assertion of the form ``A |-> B`` or ``A |=> B`` checks nothing in a run where ``A`` never
+holds. Every such assertion of the bound checkers in ``rtl/chk/`` therefore has a ``cover
+property`` on its antecedent next to it, named after the assertion with ``_armed`` added (for
+example ``a_tvalid_held_armed`` in ``cbp_bank_mgr_chk``). The cover uses the same clock and
+``disable iff`` as its assertion. An assertion inside a generate loop gets its cover in a loop
+of the same shape, and Verilator merges the copies, so the cover counts as hit when any row,
+slot or word hits it. The two sweep assertions of ``cbp_vn_array_chk`` keep their implication
+in a named property and have covers as well. The other assertions have no antecedent and hold
+in every cycle out of reset.
+
+``make coverage`` reports these covers per checker, apart from the test plan's cover points
+and over the same runs, including the unit testbenches that bind ``cbp_cn_array_chk``,
+``cbp_vn_array_chk`` and ``cbp_vn_bank_chk``. It writes the runs that hit each antecedent to
+``build/cov/antecedent_runs.txt``. The run fails when an assertion with an implication has no
+cover, when an antecedent is never hit and is not listed below, or when a listed one is hit.
+
+Antecedents never hit
+~~~~~~~~~~~~~~~~~~~~~
+
+No antecedent is left unhit, so this list is empty. The report reads the assertions it names
+from this section, written as ``<checker>.<assertion>`` in double back quotes, and a reason
+must go with each one.
+
+Four antecedents of ``cbp_csr_chk`` were never hit before ``register_overlap`` was added,
+because the testbench's host always waited for a response before the next request and took
+every write response at once: ``a_awvalid_held``, ``a_wvalid_held``, ``a_arvalid_held`` and
+``a_bvalid_held``. AXI4-Lite lets a master do both, so the case now does.
+
 Features, cover points and tests
 --------------------------------
 
@@ -95,6 +126,12 @@ Register port
        must stay set
      - ``cover_tag_beat_count``, ``cover_tag_slot_invalid``, ``cover_seq_gap``
      - ``error_clear_at_set``
+   * - a second write or read offered in the cycle after the first one's handshakes, with the
+       first response held back by ``bready`` or ``rready`` for one and for three cycles. The
+       response must stay valid and the second request waits for it
+     - the antecedents of ``a_awvalid_held``, ``a_wvalid_held``, ``a_arvalid_held`` and
+       ``a_bvalid_held`` in ``cbp_csr_chk``
+     - ``register_overlap``
 
 Syndrome stream
 ~~~~~~~~~~~~~~~
