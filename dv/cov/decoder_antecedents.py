@@ -12,25 +12,86 @@ RUNS = ROOT / "build" / "cov" / "antecedent_runs.txt"
 SUFFIX = "_armed"
 SECTION = "Antecedents never hit"
 ASSERTION_RE = re.compile(r"(\w+)\s*:\s*assert\s+property\s*\(")
+COVER_RE = re.compile(r"(\w+)\s*:\s*cover\s+property\s*\(")
+PROPERTY_RE = re.compile(r"\bproperty\s+(\w+)\s*(?:\(([^;]*)\))?\s*;(.*?)\bendproperty", re.S)
+CLOCK_RE = re.compile(r"^\s*(@\s*\([^)]*\))?\s*(disable\s+iff\s*\()?")
 LISTED_RE = re.compile(r"``(cbp_\w+_chk)\.(\w+)``")
 POINT_RE = re.compile(r"^C '(.*)' (\d+)$")
 
 
+def closing(text, start):
+    """Index just past the parenthesis that closes the one open before start."""
+    depth = 1
+    end = start
+    while depth and end < len(text):
+        depth += {"(": 1, ")": -1}.get(text[end], 0)
+        end += 1
+    return end
+
+
+def split_clocking(body):
+    """(clock, disable condition, rest) of a property body, without whitespace."""
+    match = CLOCK_RE.match(body)
+    clock = re.sub(r"\s+", "", match.group(1) or "")
+    rest = body[match.end():]
+    disable = ""
+    if match.group(2):
+        end = closing(rest, 0)
+        disable = re.sub(r"\s+", "", rest[:end - 1])
+        rest = rest[end:]
+    return clock, disable, rest
+
+
+def expand(body, properties):
+    """Body of a named property with its formal arguments replaced by the actual ones."""
+    call = re.fullmatch(r"\s*(\w+)\s*(?:\((.*)\))?\s*", body, re.S)
+    if not call or call.group(1) not in properties:
+        return body
+    formals, text = properties[call.group(1)]
+    actuals = [a.strip() for a in (call.group(2) or "").split(",") if a.strip()]
+    for formal, actual in zip(formals, actuals):
+        text = re.sub(rf"(?<![.\w]){formal}\b", actual, text)
+    return text
+
+
+def statements(pattern, text):
+    return {m.group(1): text[m.end():closing(text, m.end()) - 1] for m in pattern.finditer(text)}
+
+
 def assertions(folder=ROOT / CHECKERS):
-    """{(file, label): implication} of every concurrent assertion in the checker sources."""
+    """{(file, label): implication} of every concurrent assertion in the checker sources, and
+    the problems of their antecedent covers in the sources. A cover must sit in the same file,
+    have the assertion's clock and disable condition and, unless the assertion names a
+    property, exactly its antecedent."""
     found = {}
+    problems = []
     for path in sorted(folder.glob("*_chk.sv")):
+        file = path.relative_to(ROOT).as_posix()
         text = re.sub(r"//[^\n]*", "", path.read_text())
-        for match in ASSERTION_RE.finditer(text):
-            depth = 1
-            end = match.end()
-            while depth and end < len(text):
-                depth += {"(": 1, ")": -1}.get(text[end], 0)
-                end += 1
-            body = text[match.end():end]
-            found[(path.relative_to(ROOT).as_posix(), match.group(1))] = ("|->" in body
-                                                                          or "|=>" in body)
-    return found
+        properties = {}
+        for match in PROPERTY_RE.finditer(text):
+            formals = [re.findall(r"\w+", arg)[-1] for arg in (match.group(2) or "").split(",")
+                       if arg.strip()]
+            properties[match.group(1)] = (formals, match.group(3))
+        covers = statements(COVER_RE, text)
+        for label, body in statements(ASSERTION_RE, text).items():
+            clock, disable, rest = split_clocking(expand(body, properties))
+            parts = re.split(r"\|->|\|=>", rest, maxsplit=1)
+            found[(file, label)] = len(parts) == 2
+            if len(parts) < 2:
+                continue
+            cover = covers.get(label + SUFFIX)
+            if cover is None:
+                problems.append(f"assertion {label} in {file} has no cover {label + SUFFIX}")
+                continue
+            cover_clock, cover_disable, cover_rest = split_clocking(cover)
+            if (cover_clock, cover_disable) != (clock, disable):
+                problems.append(f"cover {label + SUFFIX} in {file} differs from its assertion in "
+                                "clock or disable iff")
+            elif re.sub(r"\s+", "", cover_rest) != re.sub(r"\s+", "", parts[0]):
+                problems.append(f"cover {label + SUFFIX} in {file} is not the antecedent of "
+                                "its assertion")
+    return found, problems
 
 
 def read_listed():
@@ -82,7 +143,8 @@ def report(points, say):
         key = (point.file, point.name)
         covers[key] = covers.get(key, 0) + point.count
 
-    found = assertions()
+    found, problems = assertions()
+    failures += problems
     for (file, label), implication in sorted(found.items()):
         if implication and (file, label + SUFFIX) not in covers:
             failures.append(f"assertion {label} in {file} has no antecedent cover in the data")

@@ -64,7 +64,8 @@ def parse_lines(spec, default):
 class Block:
     """One block of the report: its data, its shipped sources and its test plan."""
 
-    def __init__(self, name, folder, file_lists, plan, keep=None, antecedents=None):
+    def __init__(self, name, folder, file_lists, plan, keep=None, antecedents=None,
+                 foreign_covers=()):
         self.name = name
         self.folder = folder
         self.file_lists = file_lists
@@ -74,6 +75,8 @@ class Block:
         # Module that reports the antecedent covers of the block's checkers, kept apart from
         # the test plan's cover points
         self.antecedents = antecedents
+        # Folders whose cover points another block reports
+        self.foreign_covers = tuple(foreign_covers)
 
     def path(self, name):
         return self.folder / name
@@ -399,7 +402,8 @@ def report_block(block, check_runs, rules, partial, say):
 
     # Cover points
     covers = sorted((p for p in points if p.type in ("user", "covergroup")
-                     and not p.file.startswith("/")), key=lambda p: (p.file, p.line, p.hier))
+                     and not p.file.startswith(("/",) + block.foreign_covers)),
+                    key=lambda p: (p.file, p.line, p.hier))
     antecedents = []
     if block.antecedents:
         antecedents = [p for p in covers if p.file.startswith(block.antecedents.CHECKERS)]
@@ -447,8 +451,10 @@ def in_front_end(hier):
 BLOCKS = [
     (Block("decoder", COV, ["rtl/cbp.f"], "doc/testplan.rst", antecedents=decoder_antecedents),
      check_decoder_runs),
+    # The joined build binds the decoder's checkers, whose antecedent covers count only on the
+    # decoder's own runs
     (Block("front end", COV / "window", ["rtl/cbp_window.f"], "doc/window_testplan.rst",
-           keep=in_front_end), check_window_runs),
+           keep=in_front_end, foreign_covers=[decoder_antecedents.CHECKERS]), check_window_runs),
 ]
 
 
