@@ -16,6 +16,7 @@ COVER_RE = re.compile(r"(\w+)\s*:\s*cover\s+property\s*\(")
 PROPERTY_RE = re.compile(r"\bproperty\s+(\w+)\s*(?:\(([^;]*)\))?\s*;(.*?)\bendproperty", re.S)
 CLOCK_RE = re.compile(r"^\s*(@\s*\([^)]*\))?\s*(disable\s+iff\s*\()?")
 LISTED_RE = re.compile(r"``(cbp_\w+_chk)\.(\w+)``")
+LISTED_ROW_RE = re.compile(r"\* - ``(cbp_\w+_chk)\.(\w+)``[ \t]*\n[ \t]+- (\S[^\n]*)")
 POINT_RE = re.compile(r"^C '(.*)' (\d+)$")
 
 
@@ -95,7 +96,8 @@ def assertions(folder=ROOT / CHECKERS):
 
 
 def read_listed():
-    """Assertions whose antecedent the test plan lists as never hit, as {stem: {label}}."""
+    """Assertions whose antecedent the test plan lists as never hit, as {stem: {label}}. Each
+    one is a row of a table in the section, with its reason in the second column."""
     text = PLAN.read_text()
     start = text.find(f"\n{SECTION}\n")
     if start < 0:
@@ -103,8 +105,12 @@ def read_listed():
     end = re.search(r"\n\S[^\n]*\n[-=~^]{3,}\n", text[start + len(SECTION) + 2:])
     body = text[start:start + len(SECTION) + 2 + (end.start() if end else len(text))]
     listed = defaultdict(set)
-    for stem, label in LISTED_RE.findall(body):
+    for stem, label, reason in LISTED_ROW_RE.findall(body):
         listed[stem].add(label)
+    for stem, label in LISTED_RE.findall(body):
+        if label not in listed[stem]:
+            raise ValueError(f"{PLAN.relative_to(ROOT)} names {stem}.{label} in {SECTION!r} "
+                             "without a table row and reason")
     return listed
 
 
