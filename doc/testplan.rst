@@ -57,14 +57,18 @@ in every cycle out of reset.
 and over the same runs, including the unit testbenches that bind ``cbp_cn_array_chk``,
 ``cbp_vn_array_chk`` and ``cbp_vn_bank_chk``. It writes the runs that hit each antecedent to
 ``build/cov/antecedent_runs.txt``. The run fails when an assertion with an implication has no
-cover, when an antecedent is never hit and is not listed below, or when a listed one is hit.
+cover, when a cover's clock, ``disable iff`` or expression differs from its assertion's
+antecedent, when an antecedent is never hit and is not listed below, or when a listed one is
+hit. The joined testbench of the front end binds these checkers as well, but their covers
+count only on the decoder's own runs.
 
 Antecedents never hit
 ~~~~~~~~~~~~~~~~~~~~~
 
-No antecedent is left unhit, so this list is empty. The report reads the assertions it names
-from this section, written as ``<checker>.<assertion>`` in double back quotes, and a reason
-must go with each one.
+An antecedent that no legal stimulus can reach goes into this section as a table row with
+the assertion, written as ``<checker>.<assertion>`` in double back quotes, in the first column
+and the reason in the second. The report reads the rows from here and fails on a name in this
+section without a row and a reason. The list is empty.
 
 Four antecedents of ``cbp_csr_chk`` were never hit before ``register_overlap`` was added,
 because the testbench's host always waited for a response before the next request and took
