@@ -70,10 +70,11 @@ the assertion, written as ``<checker>.<assertion>`` in double back quotes, in th
 and the reason in the second. The report reads the rows from here and fails on a name in this
 section without a row and a reason. The list is empty.
 
-Four antecedents of ``cbp_csr_chk`` were never hit before ``register_overlap`` was added,
-because the testbench's host always waited for a response before the next request and took
-every write response at once: ``a_awvalid_held``, ``a_wvalid_held``, ``a_arvalid_held`` and
-``a_bvalid_held``. AXI4-Lite lets a master do both, so the case now does.
+The host of the other cases waits for each response before its next request and takes every
+write response at once. The register port drops ``awready`` and ``wready`` while ``bvalid``
+is held and ``arready`` while ``rvalid`` is held, so ``register_overlap`` holds back the first
+response and offers the second request under it, for the antecedents of ``a_awvalid_held``,
+``a_wvalid_held``, ``a_arvalid_held`` and ``a_bvalid_held`` in ``cbp_csr_chk``.
 
 Features, cover points and tests
 --------------------------------
