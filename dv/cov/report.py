@@ -12,6 +12,8 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
+import window_antecedents
+
 ROOT = Path(__file__).resolve().parents[2]
 COV = ROOT / "build" / "cov"
 EXCLUSIONS = ROOT / "dv" / "cov" / "exclusions.txt"
@@ -63,13 +65,16 @@ def parse_lines(spec, default):
 class Block:
     """One block of the report: its data, its shipped sources and its test plan."""
 
-    def __init__(self, name, folder, file_lists, plan, keep=None):
+    def __init__(self, name, folder, file_lists, plan, keep=None, antecedents=None):
         self.name = name
         self.folder = folder
         self.file_lists = file_lists
         self.plan = plan
         # keep(hier) tells whether a point of a shared source belongs to this block
         self.keep = keep or (lambda hier: True)
+        # Module that reports the antecedent covers of the block's checkers, kept apart from
+        # the test plan's cover points
+        self.antecedents = antecedents
 
     def path(self, name):
         return self.folder / name
@@ -396,6 +401,10 @@ def report_block(block, check_runs, rules, partial, say):
     # Cover points
     covers = sorted((p for p in points if p.type in ("user", "covergroup")
                      and not p.file.startswith("/")), key=lambda p: (p.file, p.line, p.hier))
+    antecedents = []
+    if block.antecedents:
+        antecedents = [p for p in covers if p.file.startswith(block.antecedents.CHECKERS)]
+        covers = [p for p in covers if not p.file.startswith(block.antecedents.CHECKERS)]
     say()
     say("Cover points")
     if not covers:
@@ -406,6 +415,12 @@ def report_block(block, check_runs, rules, partial, say):
     say(f"{len(covers) - len(unhit)} of {len(covers)} cover points hit")
     failures += plan_problems(block, covers)
     write_hits_by_run(block, files, covers)
+    unhit_antecedents = []
+    antecedent_summary = None
+    if block.antecedents:
+        antecedent_failures, unhit_antecedents, antecedent_summary = block.antecedents.report(
+            antecedents, say)
+        failures += antecedent_failures
 
     # Uncovered RTL, for closing the gaps
     with open(block.path("uncovered.txt"), "w") as gaps:
@@ -417,8 +432,11 @@ def report_block(block, check_runs, rules, partial, say):
                     gaps.write(f"{file}:{point.line}:{point.column} {point.kind}\n")
     summary = (f"{block.name}: lines {line_pct:.1f}%, branches {arm_pct:.1f}%, "
                f"{len(covers) - len(unhit)}/{len(covers)} cover points")
+    if antecedent_summary:
+        summary += f", {antecedent_summary}"
     say()
-    return failures, below, [f"{block.name}: {p.name}" for p in unhit], summary
+    return failures, below, [f"{block.name}: {p.name}" for p in unhit] + [
+        f"{block.name}: antecedent {name}" for name in unhit_antecedents], summary
 
 
 def in_front_end(hier):
@@ -430,7 +448,7 @@ def in_front_end(hier):
 BLOCKS = [
     (Block("decoder", COV, ["rtl/cbp.f"], "doc/testplan.rst"), check_decoder_runs),
     (Block("front end", COV / "window", ["rtl/cbp_window.f"], "doc/window_testplan.rst",
-           keep=in_front_end), check_window_runs),
+           keep=in_front_end, antecedents=window_antecedents), check_window_runs),
 ]
 
 

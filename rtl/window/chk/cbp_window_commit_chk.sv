@@ -392,4 +392,30 @@ module cbp_window_commit_chk
   assert property (ev_lost == 2'(handoff && head.lost))
   else $error("lost event differs from the commit of a lost window");
 
+  // Antecedents
+  packet_quiet_in_reset_antecedent :
+  cover property (disable iff (1'b0) !rst_n);
+  one_window_per_type_antecedent :
+  cover property (flight_push);
+  handoff_has_window_antecedent :
+  cover property (handoff);
+  handoff_fields_antecedent :
+  cover property (handoff);
+  handoff_outcome_antecedent :
+  cover property (handoff);
+  lost_frame_zero_antecedent :
+  cover property (handoff && head.lost);
+  packet_held_antecedent :
+  cover property (packet_valid && !packet_ready);
+  table_read_order_antecedent :
+  cover property (table_re);
+  table_read_all_antecedent :
+  cover property (handoff);
+  update_rows_antecedent :
+  cover property (update_en);
+  update_count_antecedent :
+  cover property (handoff);
+  no_walk_while_idle_antecedent :
+  cover property (count_q == '0);
+
 endmodule

@@ -307,6 +307,12 @@ module cbp_window_csr_chk
     assert property (disable iff (!rst_n) error[i] && !cleared |=> error[i]);
     a_error_cause :
     assert property (disable iff (!settled) $rose(error[i]) |-> $past(error_event[i]));
+
+    // The coverage data merges the instances of a cover, so a hit means some bit
+    a_error_sticky_antecedent :
+    cover property (disable iff (!rst_n) error[i] && !cleared);
+    a_error_cause_antecedent :
+    cover property (disable iff (!settled) $rose(error[i]));
   end
 
   // Counters
@@ -323,6 +329,99 @@ module cbp_window_csr_chk
     ) + 32'($past(
         increment[i]
     )));
+
+    a_counter_clear_antecedent :
+    cover property (disable iff (!rst_n) clear_now);
+    a_counter_monotone_antecedent :
+    cover property (disable iff (!rst_n) !clear_now);
+    a_counter_saturates_antecedent :
+    cover property (disable iff (!rst_n) counter[i] == '1 && !clear_now);
+    a_counter_steps_antecedent :
+    cover property (disable iff (!rst_n) !clear_now);
   end
+
+  // Antecedents
+  a_ready_low_in_reset_antecedent :
+  cover property (!rst_n);
+  a_ready_after_reset_antecedent :
+  cover property (rst_n && reset_seen);
+  a_bvalid_held_antecedent :
+  cover property (disable iff (!rst_n) bvalid && !bready);
+  a_rvalid_held_antecedent :
+  cover property (disable iff (!rst_n) rvalid && !rready);
+  a_awvalid_held_antecedent :
+  cover property (disable iff (!rst_n) awvalid && !awready);
+  a_wvalid_held_antecedent :
+  cover property (disable iff (!rst_n) wvalid && !wready);
+  a_arvalid_held_antecedent :
+  cover property (disable iff (!rst_n) arvalid && !arready);
+  a_one_write_antecedent :
+  cover property (disable iff (!rst_n) awvalid && awready);
+  a_one_wdata_antecedent :
+  cover property (disable iff (!rst_n) wvalid && wready);
+  a_one_read_antecedent :
+  cover property (disable iff (!rst_n) arvalid && arready);
+  a_b_answers_write_antecedent :
+  cover property (disable iff (!rst_n) bvalid);
+  a_r_answers_read_antecedent :
+  cover property (disable iff (!rst_n) rvalid);
+  a_b_not_repeated_antecedent :
+  cover property (disable iff (!rst_n) bvalid && bready);
+  a_r_not_repeated_antecedent :
+  cover property (disable iff (!rst_n) rvalid && rready);
+  a_bresp_by_offset_antecedent :
+  cover property (disable iff (!rst_n) bvalid);
+  a_rresp_by_offset_antecedent :
+  cover property (disable iff (!rst_n) rvalid);
+  a_slverr_reads_zero_antecedent :
+  cover property (disable iff (!rst_n) rvalid && rresp == RESP_SLVERR);
+  a_id_value_antecedent :
+  cover property (disable iff (!rst_n) rvalid && read_addr == REG_ID);
+  a_clear_reads_zero_antecedent :
+  cover property (disable iff (!rst_n) rvalid && read_addr == REG_CONTROL);
+  a_geometry_class_write_antecedent :
+  cover property (disable iff (!settled) !$stable(
+      geometry
+  ) || !$stable(
+      modes
+  ) || !$stable(
+      table_len
+  ) || !$stable(
+      entries
+  ));
+  a_geometry_frozen_antecedent :
+  cover property (disable iff (!rst_n) enabled || checking);
+  a_enable_after_check_antecedent :
+  cover property (disable iff (!settled) $rose(enabled));
+  a_check_outcome_antecedent :
+  cover property (disable iff (!settled) $fell(checking) && !$past(disable_now));
+  a_refused_flag_antecedent :
+  cover property (disable iff (!settled) $fell(checking) && !enabled && !$past(disable_now));
+  a_port_free_in_check_antecedent :
+  cover property (disable iff (!rst_n) checking && check_idle_seen);
+  a_table_read_antecedent :
+  cover property (disable iff (!rst_n) table_re);
+
+  // Events of each error bit
+  a_error_set_enable_refused_antecedent :
+  cover property (disable iff (!rst_n) error_event[ERR_ENABLE_REFUSED]);
+  a_error_set_write_refused_antecedent :
+  cover property (disable iff (!rst_n) error_event[ERR_WRITE_REFUSED]);
+  a_error_set_round_length_antecedent :
+  cover property (disable iff (!rst_n) error_event[ERR_ROUND_LENGTH]);
+  a_error_set_no_final_antecedent :
+  cover property (disable iff (!rst_n) error_event[ERR_NO_FINAL]);
+  a_error_set_no_first_antecedent :
+  cover property (disable iff (!rst_n) error_event[ERR_NO_FIRST]);
+  a_error_set_timeout_antecedent :
+  cover property (disable iff (!rst_n) error_event[ERR_TIMEOUT]);
+  a_error_set_rejected_antecedent :
+  cover property (disable iff (!rst_n) error_event[ERR_REJECTED]);
+  a_error_set_skipped_antecedent :
+  cover property (disable iff (!rst_n) error_event[ERR_SKIPPED]);
+  a_error_set_unmatched_antecedent :
+  cover property (disable iff (!rst_n) error_event[ERR_UNMATCHED]);
+  a_error_set_malformed_antecedent :
+  cover property (disable iff (!rst_n) error_event[ERR_MALFORMED]);
 
 endmodule

@@ -109,4 +109,18 @@ module cbp_window_egress_chk
   assert property (egress_busy == open_q)
   else $error("egress busy differs from a packet being held");
 
+  // Antecedents
+  reset_quiet_antecedent :
+  cover property (disable iff (1'b0) !rst_n);
+  valid_held_antecedent :
+  cover property (stall);
+  payload_stable_antecedent :
+  cover property (stall);
+  take_when_free_antecedent :
+  cover property (take);
+  last_on_status_antecedent :
+  cover property (m_commit_tvalid);
+  beat_data_antecedent :
+  cover property (m_commit_tvalid);
+
 endmodule

@@ -212,4 +212,34 @@ module cbp_window_emit_chk
   assert property (next_seq == seq_ref_q || next_seq == seq_ref_q + 1'b1)
   else $error("NEXT_SEQ out of step with the windows sent");
 
+  // Antecedents
+  reset_quiet_antecedent :
+  cover property (disable iff (1'b0) !rst_n);
+  valid_held_antecedent :
+  cover property (stall);
+  payload_stable_antecedent :
+  cover property (stall);
+  last_on_beat_eleven_antecedent :
+  cover property (m_syn_tvalid);
+  beats_back_to_back_antecedent :
+  cover property (accept && !m_syn_tlast);
+  user_constant_antecedent :
+  cover property (m_syn_tvalid && beats_q != '0);
+  idle_lanes_zero_antecedent :
+  cover property (m_syn_tvalid);
+  flush_first_antecedent :
+  cover property (m_syn_tvalid && !flush_sent_q);
+  no_window_in_drain_antecedent :
+  cover property (m_syn_tvalid && flush_sent_q);
+  push_tags_antecedent :
+  cover property (flight_push);
+  push_one_per_type_antecedent :
+  cover property (flight_push);
+  push_base_antecedent :
+  cover property (flight_push);
+  push_shape_antecedent :
+  cover property (flight_push);
+  push_zero_tail_antecedent :
+  cover property (flight_push);
+
 endmodule

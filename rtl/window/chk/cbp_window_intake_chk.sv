@@ -187,6 +187,34 @@ module cbp_window_intake_chk
       beats_now + 1'b1 != total
   ));
 
+  // Antecedents
+  a_tready_low_in_reset_antecedent :
+  cover property (!rst_n);
+  a_tvalid_held_antecedent :
+  cover property (disable iff (!rst_n) s_rnd_tvalid && !s_rnd_tready);
+  a_later_beats_taken_antecedent :
+  cover property (disable iff (!rst_n) in_round && !padding);
+  a_first_beat_allowed_antecedent :
+  cover property (disable iff (!rst_n) first_beat);
+  a_new_experiment_waits_antecedent :
+  cover property (disable iff (!rst_n) first_beat && !experiment_open);
+  a_first_opens_experiment_antecedent :
+  cover property (disable iff (!rst_n) first_beat && s_rnd_tuser[RND_FIRST]);
+  a_write_where_antecedent :
+  cover property (disable iff (!rst_n) write_en);
+  a_write_data_antecedent :
+  cover property (disable iff (!rst_n) write_en);
+  a_padding_writes_antecedent :
+  cover property (disable iff (!rst_n) padding);
+  a_admitted_on_completion_antecedent :
+  cover property (disable iff (!rst_n) complete);
+  a_admitted_only_on_completion_antecedent :
+  cover property (disable iff (!rst_n) !complete);
+  a_final_recorded_antecedent :
+  cover property (disable iff (!rst_n) complete && round_final);
+  a_length_flag_antecedent :
+  cover property (disable iff (!rst_n) beat && s_rnd_tlast);
+
   // Settings and lanes the intake does not use
   logic unused_fields;
   assign unused_fields = ^{geom.w, geom.c, geom.slot, geom.len};

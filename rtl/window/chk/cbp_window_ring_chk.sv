@@ -141,6 +141,34 @@ module cbp_window_ring_chk
   a_read_data :
   assert property (disable iff (!rst_n || reset_seen) read_en |=> read_data == read_expected);
 
+  // Antecedents
+  a_write_row_antecedent :
+  cover property (disable iff (!rst_n) write_en);
+  a_read_row_antecedent :
+  cover property (disable iff (!rst_n) read_en);
+  a_update_row_antecedent :
+  cover property (disable iff (!rst_n) update_en);
+  a_write_place_antecedent :
+  cover property (disable iff (!rst_n) write_en);
+  a_read_place_antecedent :
+  cover property (disable iff (!rst_n) read_en);
+  a_update_place_antecedent :
+  cover property (disable iff (!rst_n) update_en);
+  a_write_free_antecedent :
+  cover property (disable iff (!rst_n) write_en);
+  a_read_live_antecedent :
+  cover property (disable iff (!rst_n) read_en);
+  a_update_live_antecedent :
+  cover property (disable iff (!rst_n) update_en);
+  a_write_update_apart_antecedent :
+  cover property (disable iff (!rst_n) write_en && update_en && write_type == update_type);
+  a_read_not_written_antecedent :
+  cover property (disable iff (!rst_n) write_en && read_en && write_type == read_type);
+  a_read_not_updated_antecedent :
+  cover property (disable iff (!rst_n) update_en && read_en && update_type == read_type);
+  a_read_data_antecedent :
+  cover property (disable iff (!rst_n || reset_seen) read_en);
+
   // Six bits of the round counts give the exact count of rounds held
   logic unused_bits;
   assign unused_bits = ^{admitted[ROUND_W-1:ROUNDS_W], base[TYPE_X][ROUND_W-1:ROUNDS_W],

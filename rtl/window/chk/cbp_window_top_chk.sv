@@ -295,4 +295,28 @@ module cbp_window_top_chk
     else $error("decided window not committed within %0d cycles", latency);
   end
 
+  // Antecedents
+  commit_has_window_antecedent :
+  cover property (m_commit_tvalid);
+  commit_status_last_antecedent :
+  cover property (m_commit_tvalid);
+  commit_window_order_antecedent :
+  cover property (m_commit_tvalid && m_commit_tlast);
+  commit_first_round_antecedent :
+  cover property (m_commit_tvalid && m_commit_tlast);
+  commit_rounds_antecedent :
+  cover property (m_commit_tvalid && m_commit_tlast);
+  ring_write_free_antecedent :
+  cover property (write_en);
+
+  // Place 3 needs four windows uncommitted, which windows_bounded rules out
+  decided_leaves_0_antecedent :
+  cover property (eligible[0] && !sent_q[0].stalled && m_commit_tready);
+  decided_leaves_1_antecedent :
+  cover property (eligible[1] && !sent_q[1].stalled && m_commit_tready);
+  decided_leaves_2_antecedent :
+  cover property (eligible[2] && !sent_q[2].stalled && m_commit_tready);
+  decided_leaves_3_antecedent :
+  cover property (eligible[3] && !sent_q[3].stalled && m_commit_tready);
+
 endmodule
