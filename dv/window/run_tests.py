@@ -126,7 +126,7 @@ def host_line(segment, command):
         fields = [hex32(args[0]), hex32(args[1])]
     elif name == "wait_status":
         fields = [hex32(args[0]), hex32(args[1]), str(int(args[2]))]
-    elif name == "wait_reg":
+    elif name in ("wait_reg", "overlap"):
         fields = [hex32(args[0]), hex32(args[1]), hex32(args[2]), str(int(args[3]))]
     elif name in ("idle", "wait_rounds", "irq"):
         fields = [str(int(args[0]))]

@@ -746,6 +746,49 @@ def case_check_stopped():
 
 def coverage_cases():
     return [case_reset_phases(), case_check_stopped()]
+
+
+# Antecedents of the checkers that the cases above never reach
+
+
+def case_register_backpressure():
+    rng = np.random.default_rng(1301)
+    case = Case("register_backpressure", "Overlapped register writes and reads whose first response is held back "
+                "for five cycles, so every AXI4-Lite request waits for ready and every response for the host, "
+                "before the configuration and again with a window in flight.", 1301)
+    geom = Geometry(w=3, c=2, rb={"x": 1, "z": 1}, z=16, timeout=TIMEOUT)
+    geom.tables = {t: random_table(rng, geom, 1, 8) for t in TYPES}
+    tusers = experiment_tusers([8])
+    rounds = random_rounds(rng, geom, len(tusers), tuser=tusers)
+    plan = DecoderPlan(rng, lambda k, i, win: (random_columns(rng, 16, 24), 1))
+    overlap = ["overlap", REG["IRQ_ENABLE"], 0x3FF, 0xFFFFFFFF, 5]
+
+    def host(front):
+        return (wait_idle() + [overlap] + config_commands(geom) + enable_commands() + [["wait_syn", "x", 0], overlap]
+                + final_commands(front, 0x3FF))
+
+    case.segment(geom, rounds, plan, host)
+    return case.finish()
+
+
+def case_ring_write_update():
+    rng = np.random.default_rng(1302)
+    case = Case("ring_write_update", "Rounds 12 to 20 cycles apart and every correction 20 cycles after its packet, "
+                "W = 6, C = 5 and RB = 2 for both types, so the intake writes a round of a type while the commit "
+                "engine updates the boundary rows of the same type.", 1302)
+    geom = Geometry(w=6, c=5, rb={"x": 2, "z": 2}, z=16, timeout=TIMEOUT)
+    geom.tables = {t: random_table(rng, geom, 2, 6) for t in TYPES}
+    tusers = experiment_tusers([60])
+    rounds = random_rounds(rng, geom, len(tusers), tuser=tusers)
+    plan = DecoderPlan(rng, lambda k, i, win: (random_columns(rng, 16, 24), 1),
+                       lambda kind, index, window: ("normal", {"delay": DELAY_MIN}))
+    gaps = [int(rng.integers(8, 17)) for _ in rounds]
+    case.segment(geom, rounds, plan, standard_host(geom), gaps=gaps)
+    return case.finish()
+
+
+def antecedent_cases():
+    return [case_register_backpressure(), case_ring_write_update()]
 # Status bits and counters at settled points
 
 
@@ -874,6 +917,7 @@ def build_cases():
     cases += [case_random(31, 80, 50, lanes=2)]
     cases += coverage_cases()
     cases += status_cases()
+    cases += antecedent_cases()
     return cases
 
 

@@ -138,6 +138,93 @@ module tb_window_host
     s_axil_rready = 1'b0;
   endtask
 
+  // Two writes and then two reads of one register. The second request of each pair goes up
+  // while the response of the first is offered and held back for hold cycles, so that the
+  // register file sees a request it cannot take and a response left waiting.
+  task automatic overlapped(input logic [AXIL_ADDR_W-1:0] addr, input logic [AXIL_DATA_W-1:0] data,
+                            input logic [AXIL_DATA_W-1:0] mask, input int hold, input int line);
+    int requests;
+    int responses;
+    int held;
+    bit address_fire;
+    bit data_fire;
+    bit read_fire;
+
+    // Writes
+    requests = 0;
+    responses = 0;
+    held = 0;
+    s_axil_awvalid = 1'b1;
+    s_axil_awaddr = addr;
+    s_axil_wvalid = 1'b1;
+    s_axil_wdata = data;
+    s_axil_wstrb = '1;
+    while (responses < 2 && !cut()) begin
+      @(posedge clk);
+      address_fire = s_axil_awvalid && s_axil_awready;
+      data_fire = s_axil_wvalid && s_axil_wready;
+      if (s_axil_bvalid && !s_axil_bready) held++;
+      if (s_axil_bvalid && s_axil_bready) begin
+        responses++;
+        tb_pkg::check(s_axil_bresp == RESP_OKAY, $sformatf(
+                      "segment %0d command %0d: overlapped write %03h response %0d",
+                      segment,
+                      line,
+                      addr,
+                      s_axil_bresp
+                      ));
+      end
+      @(negedge clk);
+      if (address_fire) s_axil_awvalid = 1'b0;
+      if (data_fire) s_axil_wvalid = 1'b0;
+      if (requests == 0 && s_axil_bvalid) begin
+        requests = 1;
+        s_axil_awvalid = 1'b1;
+        s_axil_wvalid = 1'b1;
+      end
+      s_axil_bready = (responses > 0) || (held >= hold);
+    end
+    s_axil_awvalid = 1'b0;
+    s_axil_wvalid  = 1'b0;
+    s_axil_bready  = 1'b0;
+    if (cut()) return;
+
+    // Reads
+    requests = 0;
+    responses = 0;
+    held = 0;
+    s_axil_arvalid = 1'b1;
+    s_axil_araddr = addr;
+    while (responses < 2 && !cut()) begin
+      @(posedge clk);
+      read_fire = s_axil_arvalid && s_axil_arready;
+      if (s_axil_rvalid && !s_axil_rready) held++;
+      if (s_axil_rvalid && s_axil_rready) begin
+        responses++;
+        tb_pkg::check(s_axil_rresp == RESP_OKAY && (s_axil_rdata & mask) == (data & mask),
+                      $sformatf(
+                      "segment %0d command %0d: overlapped read %03h gave %08h response %0d, expected %08h mask %08h",
+                      segment,
+                      line,
+                      addr,
+                      s_axil_rdata,
+                      s_axil_rresp,
+                      data,
+                      mask
+                      ));
+      end
+      @(negedge clk);
+      if (read_fire) s_axil_arvalid = 1'b0;
+      if (requests == 0 && s_axil_rvalid) begin
+        requests = 1;
+        s_axil_arvalid = 1'b1;
+      end
+      s_axil_rready = (responses > 0) || (held >= hold);
+    end
+    s_axil_arvalid = 1'b0;
+    s_axil_rready  = 1'b0;
+  endtask
+
   task automatic write_checked(input logic [AXIL_ADDR_W-1:0] addr,
                                input logic [AXIL_DATA_W-1:0] data, input logic [1:0] expected,
                                input int line);
@@ -263,7 +350,7 @@ module tb_window_host
     case (command)
       "write", "write_err", "read_min": return 2;
       "read", "wait_status": return 3;
-      "wait_reg": return 4;
+      "wait_reg", "overlap": return 4;
       "read_err", "read_drained", "idle", "wait_rounds", "irq": return 1;
       "wait_syn", "wait_commit": return 2;
       "wait_done": return 0;
@@ -306,6 +393,11 @@ module tb_window_host
         wait_register(AXIL_ADDR_W'(tb_pkg::hex_value(tokens[1])), AXIL_DATA_W'(tb_pkg::hex_value(
                       tokens[2])), AXIL_DATA_W'(tb_pkg::hex_value(tokens[3])),
                       longint'(tb_pkg::dec_value(tokens[4])), line);
+      end
+      "overlap": begin
+        overlapped(AXIL_ADDR_W'(tb_pkg::hex_value(tokens[1])), AXIL_DATA_W'(tb_pkg::hex_value(
+                   tokens[2])), AXIL_DATA_W'(tb_pkg::hex_value(tokens[3])), tb_pkg::dec_value(
+                   tokens[4]), line);
       end
       "idle": begin
         repeat (tb_pkg::dec_value(
