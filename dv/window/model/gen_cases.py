@@ -918,6 +918,8 @@ def build_cases():
     cases += coverage_cases()
     cases += status_cases()
     cases += antecedent_cases()
+    from .gen_table_cases import table_cases
+    cases += table_cases()
     return cases
 
 
