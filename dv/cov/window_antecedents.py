@@ -58,10 +58,14 @@ def report(points, say):
         covers[key] = covers.get(key, 0) + point.count
 
     listed = assertions()
+    labels = {(file, label) for file, label, _ in listed}
     implications = [(file, label) for file, label, implication in listed if implication]
     for file, label in implications:
+        # A written-out cover (a_error_set_timeout_antecedent) counts for its loop assertion,
+        # but not the own cover of another assertion whose label starts the same way
         if not any(name == label + SUFFIX or (name.startswith(label + "_") and
-                                               name.endswith(SUFFIX))
+                                               name.endswith(SUFFIX) and
+                                               (file, name[:-len(SUFFIX)]) not in labels)
                    for cover_file, name in covers if cover_file == file):
             failures.append(f"assertion {label} in {file} has no antecedent cover in the data")
 
