@@ -230,6 +230,13 @@ Cases
        byte), then two experiments with dense corrections,
        so a wrong stored bit changes a commit. Every entry is read four times while the commit
        engine walks the tables
+   * - ``register_backpressure``
+     - overlapped register writes and reads (``overlap``) whose first response is held for five
+       cycles, before the configuration and with a window in flight
+   * - ``ring_write_update``
+     - rounds 12 to 20 cycles apart and every correction 20 cycles after its packet, with
+       ``W = 6``, ``C = 5`` and ``RB = 2``, so that the intake writes a row of a type while the
+       commit engine updates that type's boundary rows
    * - ``joined_decoder``
      - the front end joined to ``cbp_top`` with the decoder's model in the loop, ten Z-basis
        memory experiments at ``p = 0.01``; the logical failure count is in the case file
@@ -415,6 +422,291 @@ A reset request drops the valid outputs in the cycle before the reset edge, so
 ``cover_reset_commit_held`` takes ``m_commit_tvalid`` at the falling edge of that cycle and the
 tracker's ready at the reset edge.
 
+Assertion antecedents
+---------------------
+
+An implication in a checker checks nothing in a run where its left side is never true, so every
+concurrent assertion of ``rtl/window/chk`` with ``|->`` or ``|=>`` has a cover of its
+antecedent next to it in the same checker, named after the assertion with ``_antecedent``
+added (``commit_rounds_antecedent`` for ``commit_rounds``) and with the same
+``disable iff``. The covers are in the checkers rather than in a bound module, because most
+antecedents read the checker's own reference state. The other assertions are plain invariants
+that are checked in every cycle out of reset.
+
+Verilator merges the instances of a cover in a generate loop into one point. So the error
+bits of ``a_error_set`` and the list places of ``decided_leaves`` have one cover each, written
+out (``a_error_set_timeout_antecedent``, ``decided_leaves_2_antecedent``), while a hit of the
+loop covers of ``a_error_sticky``, ``a_error_cause`` and the four counter assertions means that
+some index reached it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 18 16
+
+   * - checker
+     - assertions
+     - implications
+     - covers
+   * - ``cbp_window_top_chk``
+     - 8
+     - 7
+     - 10
+   * - ``cbp_window_ring_chk``
+     - 15
+     - 13
+     - 13
+   * - ``cbp_window_intake_chk``
+     - 14
+     - 13
+     - 13
+   * - ``cbp_window_emit_chk``
+     - 19
+     - 14
+     - 14
+   * - ``cbp_window_commit_chk``
+     - 18
+     - 12
+     - 12
+   * - ``cbp_window_egress_chk``
+     - 9
+     - 6
+     - 6
+   * - ``cbp_window_csr_chk``
+     - 37
+     - 33
+     - 42
+   * - total
+     - 120
+     - 98
+     - 110
+
+``make coverage`` reports the covers of the checkers in a section of their own after the test
+plan's cover points (``dv/cov/window_antecedents.py``). It fails when an implication has no
+cover in the data, when a cover is never hit and not waived, and when a waiver matches no cover
+or its cover was hit. A waiver in ``dv/cov/window_antecedent_waivers.txt`` gives the reason why
+no case can reach the antecedent.
+
+``make coverage`` hit 107 of the 110 covers in the instrumented window suite (38 runs), and the
+other three are waived, so no cover is left unhit. The figures of the last run are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25
+
+   * - figure
+     - measured
+   * - antecedent covers hit
+     - 107 of 110
+   * - antecedent covers waived
+     - 3
+   * - antecedent covers never hit and not waived
+     - 0
+   * - implications without a cover
+     - 0
+
+Before the two cases below were added, nine covers were never hit. Six of them can happen
+under the specification and now have a case, and three cannot be reached and are waived.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - antecedent never hit
+     - outcome
+   * - ``a_awvalid_held``, ``a_wvalid_held``, ``a_arvalid_held``, ``a_bvalid_held``,
+       ``a_rvalid_held``
+     - The host model waited for every response with ready high and never raised a request
+       while one was open. ``register_backpressure`` holds the first of two responses for five
+       cycles and raises the second request meanwhile. The table cases that stall the
+       channels (``tables_axi_stalls``, ``tables_address_map``, ``tables_refused`` and
+       ``tables_reset_mid_write``) reach them too.
+   * - ``a_write_update_apart``
+     - No case wrote a round row in the cycle of a ring update of the same type. Where the ring
+       fills, a round waits for the room that a commit frees after its update, and elsewhere
+       the rounds were too far apart to meet an update of a few cycles. ``ring_write_update``
+       sends rounds 12 to 20 cycles apart with short corrections, and there the intake writes a
+       row of a type while the boundary rows of that type are updated.
+   * - ``decided_leaves_3``
+     - Waived. Place 3 of the checker's list needs four windows sent and not committed, and
+       ``windows_bounded`` keeps that count at three. The loop could stop at place 2.
+   * - ``a_read_not_updated``
+     - Waived. The emitter reads a type only while no window of it is in flight, and ring
+       updates belong to the window in flight, so a read and an update of one type never meet.
+       The assertion stays as a guard of that rule.
+   * - ``a_counter_saturates``
+     - Waived. A counter saturates after 2^32 events, far beyond any simulation here.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+Every assertion of ``cbp_window_top_chk`` and ``cbp_window_ring_chk`` was tried against a
+fault that it should catch. ``dv/window/faults.tsv`` holds the faults as a line of the RTL and
+its replacement, with the cases to run. ``dv/window/plant_faults.py`` applies each one to a copy
+of ``rtl/`` in a scratch folder outside the repository (``/tmp/cbp_window_faults`` unless told
+otherwise), builds the 64-lane testbench and runs the cases with the error limit raised, so
+that every assertion that fires is logged. A row counts as caught when its own assertion
+fires. ``make window-faults`` runs every row and fails if one is missed. It is not part of
+CI, and ``python3 dv/window/plant_faults.py -j 2 --ids f09,f10`` runs single rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 24 40 28
+
+   * - row
+     - assertion
+     - fault
+     - result
+   * - f01
+     - ``windows_bounded``
+     - the emitter sends a window of a type that has one in flight
+     - caught (``random_two_type_11``)
+   * - f02
+     - ``commit_has_window``
+     - the egress keeps offering after a status beat
+     - caught (``random_two_type_11``)
+   * - f03
+     - ``commit_status_last``
+     - commit packets of 24 beats
+     - caught (``random_two_type_11``)
+   * - f04
+     - ``commit_window_order``
+     - SEQ of the commit status one too high
+     - caught (``random_two_type_11``)
+   * - f05
+     - ``commit_first_round``
+     - first committed round one too high
+     - caught (``random_two_type_11``)
+   * - f06
+     - ``commit_rounds``
+     - rounds committed one too high
+     - caught (``random_two_type_11``)
+   * - f07
+     - ``ring_write_free``
+     - the intake labels its ring writes with the previous round
+     - caught (``random_two_type_11``)
+   * - f08
+     - ``decided_leaves``
+     - the walk reads all 128 table entries instead of ``LEN``
+     - caught (``random_two_type_11``)
+   * - f09
+     - ``a_rounds_within_capacity``
+     - the ring's room lets a round in at capacity
+     - caught (``full_ring``)
+   * - f10
+     - ``a_room``
+     - the ring's room one round short for X
+     - caught (``full_ring``), and by no other check
+   * - f11
+     - ``a_write_row``
+     - the intake's X rows run on to row ``RB_X``
+     - caught (``random_two_type_11``)
+   * - f12
+     - ``a_read_row``
+     - the emitter's row wraps one row late
+     - caught (``random_two_type_11``)
+   * - f13
+     - ``a_update_row``
+     - the walk's update row wraps one row late
+     - caught (``random_two_type_11``)
+   * - f14
+     - ``a_write_place``
+     - the intake's ring place steps by two
+     - caught (``random_two_type_11``)
+   * - f15
+     - ``a_read_place``
+     - the emitter's ring place steps by two
+     - caught (``random_two_type_11``)
+   * - f16
+     - ``a_update_place``
+     - the walk's ring place steps by two
+     - caught (``random_two_type_11``)
+   * - f17
+     - ``a_write_free``
+     - the intake admits a round without room
+     - caught (``full_ring``)
+   * - f18
+     - ``a_read_live``
+     - a window starts with ``W − 1`` rounds in the ring
+     - caught (``status_settled``, ``random_two_type_13``), missed by ``random_two_type_11`` and
+       ``ring_write_update``, whose next round arrives before it is read
+   * - f19
+     - ``a_update_live``
+     - the walk updates one round past the window
+     - caught (``random_two_type_11``)
+   * - f20
+     - ``a_write_update_apart``
+     - the intake admits a round without room
+     - missed (``full_ring``, ``ring_write_update``, ``wr2_rate_c1``)
+   * - f21
+     - ``a_read_not_written``
+     - the emitter reads every beat from the ring, also past the window's rounds
+     - caught (``random_two_type_11``)
+   * - f22
+     - ``a_read_not_updated``
+     - the emitter sends a window of a type that has one in flight
+     - missed (``random_two_type_11``, ``ring_write_update``, ``random_two_type_12``,
+       ``wr1_two_buffers``)
+   * - f23
+     - ``a_read_data``
+     - the ring returns the row after the one asked for
+     - caught (``random_two_type_11``)
+   * - f24
+     - ``a_padding_writes``
+     - no zero rows written after a short round
+     - caught (``random_two_type_11``)
+   * - f25
+     - ``a_length_flag``
+     - a round that is too long is not flagged
+     - caught (``random_two_type_12``)
+   * - f26
+     - ``flush_first``
+     - the flush packet goes to slot 1
+     - caught (``random_two_type_11``)
+   * - f27
+     - ``push_zero_tail``
+     - the same fault as f21
+     - caught (``random_two_type_11``, ``final_mid_window``)
+   * - f28
+     - ``lost_frame_zero``
+     - a lost window is walked like an applied one
+     - caught (``random_two_type_11``, ``random_two_type_12``)
+   * - f29
+     - ``packet_held``
+     - the walk leaves the hand-off step whether or not the egress takes the packet
+     - caught (``random_two_type_14``)
+   * - f30
+     - ``take_when_free``
+     - the egress takes a packet while its status beat waits for ``m_commit_tready``
+     - caught (``random_two_type_14``)
+   * - f31
+     - ``a_bvalid_held``
+     - ``bvalid`` drops after one cycle whatever ``bready`` is
+     - caught (``register_backpressure``), missed by ``registers``
+   * - f32
+     - ``a_rvalid_held``
+     - ``rvalid`` drops after one cycle whatever ``rready`` is
+     - caught (``register_backpressure``), missed by ``registers``
+   * - f33
+     - ``a_read_not_updated``
+     - a window counts as in flight only until its correction is decided, so the emitter can
+       send the type's next window during the walk
+     - missed in all eleven cases of its row (``ring_write_update``, ``random_two_type_11`` to
+       ``_14``, ``full_ring``, ``w_rb_12``, ``c_w_minus_1``, ``wr5_only_x``,
+       ``random_one_type_21``, ``basic_toric``), while 26 other assertions fired
+   * - f34
+     - ``a_write_update_apart``
+     - the walk's ring update starts one round late, past the window
+     - caught (``ring_write_update``), missed by ``random_two_type_11``, ``_12`` and
+       ``full_ring``
+
+Rows f20 and f22 were the first tries for two assertions that wait for two ports of the ring
+to meet on one row in one cycle. Their faults make such a meeting possible, but in these cases
+the rows never lined up in the same cycle, so f33 and f34 were added as second tries. Each
+caught fault also fails its case in a normal run, where the first assertion error stops the
+simulation. In the last run of ``make window-faults`` 31 of the 34 rows were caught and three
+were missed (f20, f22 and f33), so the target fails. Of the assertions tried, only
+``a_read_not_updated`` has no row that catches it.
+
 Line and branch coverage
 ------------------------
 
@@ -433,8 +725,9 @@ With ``COVERAGE=1``, ``make test-window`` (and so ``make test``) builds the wind
 Verilator line and cover-point coverage on into ``build/cov/window`` and runs every case once,
 writing one data file per case into ``build/cov/window/dat``. ``make coverage`` then only runs
 ``dv/cov/report.py``, which reports the decoder and the front end apart and fails when either
-block is below a target, when a cover point is never hit or is missing from its test plan, or
-when a case of either block did not run. A window coverage run of selected cases
+block is below a target, when a cover point is never hit or is missing from its test plan,
+when an antecedent of the front end's checkers is never hit and not waived, or when a case of
+either block did not run. A window coverage run of selected cases
 (``python3 dv/window/run_tests.py --coverage --cases <name>``) replaces the data of the last run
 and is reported as incomplete. The runs that hit each point are written to
 ``build/cov/window/cover_runs.txt``, the lines and branches never hit to
@@ -457,3 +750,11 @@ are these:
   clear it during the table walk and during the wait.
 * The arm of ``cbp_window_intake`` for a first round beat that writes no row, which no case
   reaches.
+
+Three antecedents of the checkers are waived because no case can reach them, so their
+assertions never check anything: ``decided_leaves`` at place 3, ``a_read_not_updated`` and
+``a_counter_saturates`` (reasons under Assertion antecedents). The loop covers of
+``a_error_sticky``, ``a_error_cause`` and the counter assertions show that some index was
+reached, not every one. No planted fault has made ``a_read_not_updated`` fire (rows f22 and
+f33). Outside the top and ring checkers, only a sample of nine assertions was tried against a
+planted fault.
