@@ -9,9 +9,12 @@ import re
 import shutil
 import subprocess
 import sys
-import decoder_antecedents
+
 from collections import defaultdict
 from pathlib import Path
+
+import decoder_antecedents
+import window_antecedents
 
 ROOT = Path(__file__).resolve().parents[2]
 COV = ROOT / "build" / "cov"
@@ -454,7 +457,8 @@ BLOCKS = [
     # The joined build binds the decoder's checkers, whose antecedent covers count only on the
     # decoder's own runs
     (Block("front end", COV / "window", ["rtl/cbp_window.f"], "doc/window_testplan.rst",
-           keep=in_front_end, foreign_covers=[decoder_antecedents.CHECKERS]), check_window_runs),
+           keep=in_front_end, antecedents=window_antecedents,
+           foreign_covers=[decoder_antecedents.CHECKERS]), check_window_runs),
 ]
 
 
