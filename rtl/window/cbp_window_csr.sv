@@ -1,9 +1,10 @@
-// Register file and commit tables of the window front end. The AXI4-Lite handling follows the
-// decoder's register file: a write is applied at the end of the first cycle of its B response.
-// A read registers its address and takes the value of the next cycle, so the port reaches no
-// read multiplexer. Setting ENABLE starts a check that waits for the block to go idle, walks the
-// used table entries through the commit engine's read port one per cycle and then sets ENABLED
-// or refuses.
+// Register file and commit tables of the window front end. A write is applied at the end of the
+// first cycle of its B response, and a read takes the value of the cycle after its address is
+// accepted. The commit tables sit in two register-file RAMs written together, one for the
+// commit engine's read port and one for register reads and the old word of a write, with a
+// flag per word so that words not written since reset read 0. Setting ENABLE starts a check
+// that waits for the block to go idle, walks the used entries through the engine's read port and
+// then sets ENABLED or refuses.
 module cbp_window_csr
   import cbp_window_pkg::*;
 (
@@ -56,6 +57,8 @@ module cbp_window_csr
   logic                              w_full;
   logic          [  AXIL_DATA_W-1:0] w_data;
   logic          [AXIL_DATA_W/8-1:0] w_strb;
+  logic                              read_table_now;
+  logic                              read_pending;
   logic                              bvalid;
   logic          [              1:0] bresp;
   logic                              ar_full;
@@ -84,13 +87,13 @@ module cbp_window_csr
   assign aw_take = s_axil_awvalid && s_axil_awready;
   assign w_take = s_axil_wvalid && s_axil_wready;
   assign ar_take = s_axil_arvalid && s_axil_arready;
-  assign write_fire = aw_full && w_full && !bvalid;
+  assign write_fire = aw_full && w_full && !bvalid && !read_table_now;
 
   // Readies and valids are gated with rst_n so they are low in every reset cycle, including
   // the first one.
   assign s_axil_awready = rst_n && !aw_full && !bvalid;
   assign s_axil_wready = rst_n && !w_full && !bvalid;
-  assign s_axil_arready = rst_n && !ar_full && !rvalid;
+  assign s_axil_arready = rst_n && !ar_full && !read_pending && !rvalid;
   assign s_axil_bvalid = rst_n && bvalid;
   assign s_axil_bresp = bresp;
   assign s_axil_rvalid = rst_n && rvalid;
@@ -240,33 +243,102 @@ module cbp_window_csr
     end
   end
 
-  // Commit tables, flops with reset because every entry reads 0 after reset. The zero bits of
-  // an entry are not stored.
-  logic [   TYPES-1:0][TABLE_MAX-1:0][STORED_W-1:0] entries;
-  logic                                             table_write_type;
-  logic [   LEN_W-1:0]                              table_write_index;
-  logic [STORED_W-1:0]                              table_write_data;
+  // Commit tables
+  // Entry i of a type sits in slot i / 32 of word i % 32, so the 2 x 96 entries fill the 64
+  // words of one macro. The macro has no reset, so a flag per word marks the words written since
+  // reset, and a word without it reads as zeros.
+  localparam int unsigned WORD_ENTRIES = 3;
+  localparam int unsigned WORD_W = WORD_ENTRIES * STORED_W;
+  localparam int unsigned WORDS = 64;
+  localparam int unsigned WORD_ADDR_W = 6;
+  localparam int unsigned SLOT_W = 2;
+  localparam int unsigned PLACE_W = WORD_ADDR_W - 1;
+  // Both copies go on macros. In flops they were most of the unit's cells.
+  localparam int unsigned TABLE_FLOP_BITS_MAX = 0;
 
-  assign table_write_type  = aw_addr[11];
+  function automatic logic [STORED_W-1:0] entry_in(input logic [WORD_W-1:0] word,
+                                                   input logic [SLOT_W-1:0] slot);
+    unique case (slot)
+      2'd0: return word[0+:STORED_W];
+      2'd1: return word[STORED_W+:STORED_W];
+      2'd2: return word[2*STORED_W+:STORED_W];
+      default: return '0;
+    endcase
+  endfunction
+
+  logic [       WORDS-1:0]               word_written;
+  logic                                  table_write_type;
+  logic [       LEN_W-1:0]               table_write_index;
+  logic [ WORD_ADDR_W-1:0]               table_write_word;
+  logic                                  table_write_hit;
+  logic                                  table_we;
+  logic [      WORD_W-1:0]               host_word;
+  logic [      WORD_W-1:0]               new_word;
+  logic [WORD_ENTRIES-1:0][STORED_W-1:0] old_entries;
+
+  assign table_write_type = aw_addr[11];
   assign table_write_index = aw_addr[LEN_W+1:2];
+  assign table_write_word = {table_write_type, table_write_index[PLACE_W-1:0]};
+  assign table_write_hit = table_offset(
+      aw_addr[AXIL_ADDR_W-1:2], PAGE_X
+  ) || table_offset(
+      aw_addr[AXIL_ADDR_W-1:2], PAGE_Z
+  );
+  assign table_we = geometry_write && table_write_hit;
+
+  // Byte merge into the old word, which the host copy returns in the cycle the write is applied.
+  // Slots of a word not yet written merge with zeros.
+  assign old_entries = word_written[table_write_word] ? host_word : '0;
 
   always_comb begin
-    logic [AXIL_DATA_W-1:0] old_entry;
-    old_entry = 32'(entries[table_write_type][table_write_index]);
-    table_write_data = STORED_W'(merge(old_entry, w_data, byte_mask));
+    for (int k = 0; k < WORD_ENTRIES; k++) begin
+      if (SLOT_W'(k) == table_write_index[LEN_W-1:PLACE_W]) begin
+        new_word[k*STORED_W+:STORED_W] = STORED_W'(merge(32'(old_entries[k]), w_data, byte_mask));
+      end else begin
+        new_word[k*STORED_W+:STORED_W] = old_entries[k];
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      entries <= '0;
-    end else if (geometry_write && (table_offset(
-            aw_addr[AXIL_ADDR_W-1:2], PAGE_X
-        ) || table_offset(
-            aw_addr[AXIL_ADDR_W-1:2], PAGE_Z
-        ))) begin
-      entries[table_write_type][table_write_index] <= table_write_data;
+      word_written <= '0;
+    end else if (table_we) begin
+      word_written[table_write_word] <= 1'b1;
     end
   end
+
+  // Host copy, read by register reads and by the old-word read of a write. A table read takes
+  // the port in the cycle after its address is accepted, and a write fires one cycle later if it
+  // meets one, so a write is always applied with its old word.
+  logic                   read_table;
+  logic [WORD_ADDR_W-1:0] read_word;
+  logic                   host_re;
+  logic [WORD_ADDR_W-1:0] host_raddr;
+
+  assign read_table = table_offset(
+      ar_addr[AXIL_ADDR_W-1:2], PAGE_X
+  ) || table_offset(
+      ar_addr[AXIL_ADDR_W-1:2], PAGE_Z
+  );
+  assign read_table_now = ar_full && read_table;
+  assign read_word = {ar_addr[11], ar_addr[PLACE_W+1:2]};
+  assign host_re = read_table_now || (write_fire && table_write_hit);
+  assign host_raddr = read_table_now ? read_word : table_write_word;
+
+  cbp_ram_1r1w #(
+      .DEPTH(WORDS),
+      .WIDTH(WORD_W),
+      .FLOP_BITS_MAX(TABLE_FLOP_BITS_MAX)
+  ) u_host_table (
+      .clk(clk),
+      .re(host_re),
+      .raddr(host_raddr),
+      .rdata(host_word),
+      .we(table_we),
+      .waddr(table_write_word),
+      .wdata(new_word)
+  );
 
   // Geometry fields
   logic [WIN_W-1:0] w_field;
@@ -325,6 +397,8 @@ module cbp_window_csr
   logic              [TYPES-1:0][LEN_W-1:0] walk_len;
   logic                                     walk_read;
   logic                                     walk_last;
+  logic                                     walk_pending;
+  logic                                     walk_pending_type;
   logic                                     check_valid;
   logic                                     check_type;
   logic                                     walk_bad;
@@ -340,7 +414,7 @@ module cbp_window_csr
   assign walk_read = (enable_state == EN_WALK) && (walk_index < walk_len[walk_type]);
   assign walk_last = !walk_read || (walk_index + 1'b1 >= walk_len[walk_type]);
 
-  // Range of one entry, read in the cycle after its request
+  // Range of one entry, read two cycles after its request
   assign entry = table_port.entry;
 
   always_comb begin
@@ -370,17 +444,21 @@ module cbp_window_csr
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      enable_state  <= EN_OFF;
-      walk_type     <= 1'b0;
-      walk_index    <= '0;
-      check_valid   <= 1'b0;
-      check_type    <= 1'b0;
-      walk_bad      <= 1'b0;
-      geometry_ok_q <= 1'b0;
+      enable_state      <= EN_OFF;
+      walk_type         <= 1'b0;
+      walk_index        <= '0;
+      walk_pending      <= 1'b0;
+      walk_pending_type <= 1'b0;
+      check_valid       <= 1'b0;
+      check_type        <= 1'b0;
+      walk_bad          <= 1'b0;
+      geometry_ok_q     <= 1'b0;
     end else begin
-      geometry_ok_q <= geometry_ok;
-      check_valid   <= walk_read;
-      check_type    <= walk_type;
+      geometry_ok_q     <= geometry_ok;
+      walk_pending      <= walk_read;
+      walk_pending_type <= walk_type;
+      check_valid       <= walk_pending;
+      check_type        <= walk_pending_type;
       if (check_valid && !entry_ok) begin
         walk_bad <= 1'b1;
       end
@@ -414,7 +492,11 @@ module cbp_window_csr
           end
         end
         EN_SETTLE: begin
-          enable_state <= enable_zero ? EN_OFF : EN_DECIDE;
+          if (enable_zero) begin
+            enable_state <= EN_OFF;
+          end else if (!walk_pending) begin
+            enable_state <= EN_DECIDE;
+          end
         end
         EN_DECIDE: begin
           if (enable_zero || enable_refused) begin
@@ -433,20 +515,52 @@ module cbp_window_csr
     end
   end
 
-  // Table read port, shared by the walk and the commit engine
-  logic             port_type;
-  logic [LEN_W-1:0] port_index;
-  logic             port_read;
+  // Table read port, shared by the walk and the commit engine. The entry is registered after
+  // the macro, so it arrives two cycles after the request.
+  logic                   port_type;
+  logic [      LEN_W-1:0] port_index;
+  logic                   port_read;
+  logic [WORD_ADDR_W-1:0] port_word;
+  logic [     WORD_W-1:0] port_data;
+  logic                   port_pending;
+  logic                   port_written;
+  logic [     SLOT_W-1:0] port_slot;
 
   assign port_read  = walk_read || table_port.re;
   assign port_type  = walk_read ? walk_type : table_port.win_type;
   assign port_index = walk_read ? walk_index : table_port.index;
+  assign port_word  = {port_type, port_index[PLACE_W-1:0]};
+
+  cbp_ram_1r1w #(
+      .DEPTH(WORDS),
+      .WIDTH(WORD_W),
+      .FLOP_BITS_MAX(TABLE_FLOP_BITS_MAX)
+  ) u_port_table (
+      .clk(clk),
+      .re(port_read),
+      .raddr(port_word),
+      .rdata(port_data),
+      .we(table_we),
+      .waddr(table_write_word),
+      .wdata(new_word)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      port_pending <= 1'b0;
+      port_written <= 1'b0;
+      port_slot <= '0;
       table_port.entry <= '0;
-    end else if (port_read) begin
-      table_port.entry <= cbp_window_entry_t'(ENTRY_W'(entries[port_type][port_index]));
+    end else begin
+      port_pending <= port_read;
+      if (port_read) begin
+        port_written <= word_written[port_word];
+        port_slot <= port_index[LEN_W-1:PLACE_W];
+      end
+      if (port_pending) begin
+        table_port.entry <=
+            cbp_window_entry_t'(ENTRY_W'(port_written ? entry_in(port_data, port_slot) : '0));
+      end
     end
   end
 
@@ -551,7 +665,6 @@ module cbp_window_csr
   // Read mux
   logic [AXIL_DATA_W-1:0] read_value;
   logic [AXIL_DATA_W-1:0] status;
-  logic [AXIL_DATA_W-1:0] table_value;
   logic [AXIL_DATA_W-1:0] counter_value;
 
   assign status = {
@@ -567,18 +680,11 @@ module cbp_window_csr
     enabled
   };
 
-  assign table_value = 32'(entries[ar_addr[11]][ar_addr[8:2]]);
   assign counter_value = counter[ar_addr[5:2]];
 
   always_comb begin
     read_value = '0;
-    if (table_offset(
-            ar_addr[AXIL_ADDR_W-1:2], PAGE_X
-        ) || table_offset(
-            ar_addr[AXIL_ADDR_W-1:2], PAGE_Z
-        )) begin
-      read_value = table_value;
-    end else if (ar_addr[AXIL_ADDR_W-1:6] == REG_COUNTERS[AXIL_ADDR_W-1:6]) begin
+    if (ar_addr[AXIL_ADDR_W-1:6] == REG_COUNTERS[AXIL_ADDR_W-1:6]) begin
       read_value = counter_value;
     end else begin
       unique case (ar_addr)
@@ -600,24 +706,40 @@ module cbp_window_csr
     end
   end
 
-  // Read channel
+  // Read channel. A table read spends one more cycle waiting for the host copy.
+  logic              read_written;
+  logic [SLOT_W-1:0] read_slot;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ar_full <= 1'b0;
-      ar_addr <= '0;
-      rvalid  <= 1'b0;
-      rdata   <= '0;
-      rresp   <= RESP_OKAY;
+      ar_full      <= 1'b0;
+      ar_addr      <= '0;
+      read_pending <= 1'b0;
+      read_written <= 1'b0;
+      read_slot    <= '0;
+      rvalid       <= 1'b0;
+      rdata        <= '0;
+      rresp        <= RESP_OKAY;
     end else begin
       if (ar_take) begin
         ar_full <= 1'b1;
         ar_addr <= s_axil_araddr;
       end
-      if (ar_full) begin
+      if (read_table_now) begin
+        ar_full      <= 1'b0;
+        read_pending <= 1'b1;
+        read_written <= word_written[read_word];
+        read_slot    <= ar_addr[LEN_W+1:PLACE_W+2];
+      end else if (ar_full) begin
         ar_full <= 1'b0;
         rvalid  <= 1'b1;
         rdata   <= read_listed ? read_value : '0;
         rresp   <= read_listed ? RESP_OKAY : RESP_SLVERR;
+      end else if (read_pending) begin
+        read_pending <= 1'b0;
+        rvalid       <= 1'b1;
+        rdata        <= read_written ? 32'(entry_in(host_word, read_slot)) : '0;
+        rresp        <= RESP_OKAY;
       end else if (rvalid && s_axil_rready) begin
         rvalid <= 1'b0;
       end

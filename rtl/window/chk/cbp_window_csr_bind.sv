@@ -29,7 +29,7 @@ bind cbp_window_csr cbp_window_csr_chk u_csr_chk (
     .table_len(table_len),
     .timeout(timeout),
     .counter(counter),
-    .entries(entries),
+    .table_we(table_we),
     .table_re(table_port.re),
     .table_type(table_port.win_type),
     .table_index(table_port.index),

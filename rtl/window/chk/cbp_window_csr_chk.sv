@@ -24,16 +24,16 @@ module cbp_window_csr_chk
     input logic [              1:0] rresp,
     input logic                     irq,
 
-    input logic                                        enabled,
-    input logic                                        checking,
-    input logic                                        idle,
-    input logic [     ERRORS-1:0]                      error,
-    input logic [AXIL_DATA_W-1:0]                      geometry,
-    input logic [AXIL_DATA_W-1:0]                      modes,
-    input logic [AXIL_DATA_W-1:0]                      table_len,
-    input logic [  TIMEOUT_W-1:0]                      timeout,
-    input logic [   COUNTERS-1:0][         31:0]       counter,
-    input logic [      TYPES-1:0][TABLE_MAX-1:0][20:0] entries,
+    input logic                         enabled,
+    input logic                         checking,
+    input logic                         idle,
+    input logic [     ERRORS-1:0]       error,
+    input logic [AXIL_DATA_W-1:0]       geometry,
+    input logic [AXIL_DATA_W-1:0]       modes,
+    input logic [AXIL_DATA_W-1:0]       table_len,
+    input logic [  TIMEOUT_W-1:0]       timeout,
+    input logic [   COUNTERS-1:0][31:0] counter,
+    input logic                         table_we,
 
     input logic                          table_re,
     input logic                          table_type,
@@ -60,15 +60,15 @@ module cbp_window_csr_chk
   endfunction
 
   // Requests accepted and not yet answered
-  logic                   aw_open;
-  logic                   w_open;
-  logic                   ar_open;
-  logic                   reset_seen;
-  logic [AXIL_ADDR_W-1:0] write_addr;
-  logic [     ERRORS-1:0] write_data;
-  logic [            1:0] write_strb;
-  logic                   bvalid_q;
-  logic [AXIL_ADDR_W-1:0] read_addr;
+  logic                     aw_open;
+  logic                     w_open;
+  logic                     ar_open;
+  logic                     reset_seen;
+  logic [  AXIL_ADDR_W-1:0] write_addr;
+  logic [  AXIL_DATA_W-1:0] write_data;
+  logic [AXIL_DATA_W/8-1:0] write_strb;
+  logic                     bvalid_q;
+  logic [  AXIL_ADDR_W-1:0] read_addr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -91,8 +91,8 @@ module cbp_window_csr_chk
     reset_seen <= !rst_n;
     if (awvalid && awready) write_addr <= awaddr;
     if (wvalid && wready) begin
-      write_data <= wdata[ERRORS-1:0];
-      write_strb <= wstrb[1:0];
+      write_data <= wdata;
+      write_strb <= wstrb;
     end
     bvalid_q <= bvalid;
     if (arvalid && arready) read_addr <= araddr;
@@ -116,8 +116,36 @@ module cbp_window_csr_chk
   assign geometry_write = write_now && ((write_addr == REG_GEOMETRY) || (write_addr == REG_MODES)
       || (write_addr == REG_TABLE_LEN) || (write_addr >= REG_TABLE_X));
 
-  // Geometry rules and table ranges, evaluated from the stored values
+  // Table contents as the port transfers make them. Every entry is 0 after reset, and a write
+  // that is not refused merges its bytes into the entry.
   typedef logic [TYPES-1:0][TABLE_MAX-1:0][20:0] tables_t;
+
+  function automatic logic table_entry_at(input logic [AXIL_ADDR_W-1:0] addr);
+    return listed(addr) && addr >= REG_TABLE_X;
+  endfunction
+
+  tables_t table_image;
+  logic    table_write;
+  logic    write_type;
+  int      write_index;
+
+  assign table_write = write_now && table_entry_at(write_addr) && !error_event[ERR_WRITE_REFUSED];
+  assign write_type  = write_addr >= REG_TABLE_Z;
+  assign write_index = (int'(write_addr) % 'h400) / 4;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table_image <= '0;
+    end else if (table_write) begin
+      for (int b = 0; b < 3; b++) begin
+        for (int i = 0; i < 8 && 8 * b + i < 21; i++) begin
+          if (write_strb[b]) table_image[write_type][write_index][8*b+i] <= write_data[8*b+i];
+        end
+      end
+    end
+  end
+
+  // Geometry rules and table ranges, evaluated from the stored values
 
   // The function takes the register images whole. Their unused bits are checked by
   // a_unused_bits_zero instead.
@@ -157,13 +185,26 @@ module cbp_window_csr_chk
 
   logic settings_valid;
 
-  assign settings_valid = settings_ok(geometry, table_len, entries);
+  assign settings_valid = settings_ok(geometry, table_len, table_image);
 
-  // Entry the read port must return
+  // Entry the read port must return two cycles after the request
+  logic [20:0] requested_entry;
   logic [20:0] expected_entry;
 
   always_ff @(posedge clk) begin
-    if (table_re) expected_entry <= entries[table_type][table_index];
+    if (table_re) requested_entry <= table_image[table_type][table_index];
+    expected_entry <= requested_entry;
+  end
+
+  // Entry a register read must return, its value in the cycle after the address is accepted
+  logic        read_accepted;
+  logic [20:0] read_expected;
+
+  always_ff @(posedge clk) begin
+    read_accepted <= rst_n && arvalid && arready;
+    if (read_accepted) begin
+      read_expected <= table_image[read_addr>=REG_TABLE_Z][(int'(read_addr)%'h400)/4];
+    end
   end
 
   // Cycles of an enable check since the block was first idle in it
@@ -253,11 +294,11 @@ module cbp_window_csr_chk
       modes
   ) || !$stable(
       table_len
-  ) || !$stable(
-      entries
   ) |-> $past(
       geometry_write
   ));
+  a_table_write_class :
+  assert property (disable iff (!rst_n) table_we |-> geometry_write && table_entry_at(write_addr));
   a_unused_bits_zero :
   assert property (disable iff (!rst_n) geometry[31:23] == '0 && !geometry[15] && !geometry[11]
                    && modes[31:6] == '0 && table_len[31:15] == '0 && !table_len[7]);
@@ -268,9 +309,9 @@ module cbp_window_csr_chk
       modes
   ) && $stable(
       table_len
-  ) && $stable(
-      entries
   ));
+  a_table_frozen :
+  assert property (disable iff (!rst_n) enabled || checking |-> !table_we);
 
   // Enable check
   a_enable_after_check :
@@ -294,7 +335,11 @@ module cbp_window_csr_chk
   a_port_free_in_check :
   assert property (disable iff (!rst_n) checking && check_idle_seen |-> !table_re);
   a_table_read :
-  assert property (disable iff (!rst_n) table_re |=> 32'(table_entry) == 32'(expected_entry));
+  assert property (disable iff (!rst_n) table_re |=> ##1 32'(table_entry) == 32'(expected_entry));
+  a_table_read_back :
+  assert property (disable iff (!rst_n) rvalid && table_entry_at(
+      read_addr
+  ) |-> rdata == 32'(read_expected));
 
   // Sticky errors
   for (genvar i = 0; i < ERRORS; i++) begin : g_error
