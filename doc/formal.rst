@@ -260,12 +260,12 @@ A window is decided when its entry in the commit engine no longer waits for a co
 one, that is when its correction has ended or it is lost. Its count starts in the first cycle in
 which it and every window sent before it are decided, and its status beat must be accepted
 within ``L`` cycles counting that cycle as the first, provided ``m_commit_tready`` has been high
-in every one of them. With ``T`` the longest walk of a type, ``LEN + (W − C) · RB + 5`` cycles,
+in every one of them. With ``T`` the longest walk of a type, ``LEN + (W − C) · RB + 6`` cycles,
 
     ``L = max(24, T + 1) + max(25, T + 1) + 26``
 
 which allows one packet just taken by the egress and one older commit ahead of the window. At
-the sizes of the proof ``T`` is at most 12 and ``L`` is 75 cycles. The bound comes from the
+the sizes of the proof ``T`` is at most 13 and ``L`` is 75 cycles. The bound comes from the
 walk and egress timing. The proof shows that it holds, not that it is ever reached.
 
 Assumptions

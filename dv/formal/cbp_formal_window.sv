@@ -352,14 +352,14 @@ module cbp_formal_window
 
   // 5: a decided window whose elders are decided leaves within the latency bound while
   // m_commit_tready stays high. The bound allows one packet in the egress and one older commit
-  // ahead of the window, each walk taking at most LEN + (W - C) * RB + 5 cycles.
+  // ahead of the window, each walk taking at most LEN + (W - C) * RB + 6 cycles.
   logic [AGE_W-1:0] walk_time;
   logic [AGE_W-1:0] latency;
 
   always_comb begin
     logic [TYPES-1:0][AGE_W-1:0] type_time;
     for (int t = 0; t < TYPES; t++) begin
-      type_time[t] = AGE_W'(set_len[t]) + AGE_W'(set_w - set_c) * AGE_W'(set_rb[t]) + 5;
+      type_time[t] = AGE_W'(set_len[t]) + AGE_W'(set_w - set_c) * AGE_W'(set_rb[t]) + 6;
     end
     walk_time = (type_time[TYPE_X] > type_time[TYPE_Z]) ? type_time[TYPE_X] : type_time[TYPE_Z];
     latency = ((walk_time + 1 > 24) ? walk_time + 1 : AGE_W'(24)) +
@@ -398,6 +398,7 @@ module cbp_formal_window
       logic               [AGE_W-1:0] younger_left;
       logic               [AGE_W-1:0] walk_updates;
       logic               [AGE_W-1:0] updates_done;
+      logic                           pipeline_request;
       logic                           pipeline_read;
       logic                           pipeline_rotate;
       logic                           pipeline_add;
@@ -406,6 +407,7 @@ module cbp_formal_window
       assign older = u_top.u_commit.u_store.older_q;
       assign step = u_top.u_commit.u_walk.step_q;
       assign walk_window = u_top.u_commit.u_walk.window_q;
+      assign pipeline_request = u_top.u_commit.u_walk.request_valid_q;
       assign pipeline_read = u_top.u_commit.u_walk.read_valid_q;
       assign pipeline_rotate = u_top.u_commit.u_walk.rotate_valid_q;
       assign pipeline_add = u_top.u_commit.u_walk.add_valid_q;
@@ -420,7 +422,7 @@ module cbp_formal_window
                                                       input logic lost);
         if (lost) return AGE_W'(1);
         if (set_len[window.win_type] == '0) return AGE_W'(2) + updates(window);
-        return AGE_W'(set_len[window.win_type]) + AGE_W'(5) + updates(window);
+        return AGE_W'(set_len[window.win_type]) + AGE_W'(6) + updates(window);
       endfunction
 
       assign egress_left = (!held || u_top.u_egress.status_beat_q) ? '0 :
@@ -436,10 +438,11 @@ module cbp_formal_window
                                   u_top.u_commit.u_store.lost_q[older]);
           STEP_WALK:
           to_handoff = AGE_W'(set_len[walk_window.win_type]) -
-              AGE_W'(u_top.u_commit.u_walk.index_q) + AGE_W'(4) + walk_updates;
+              AGE_W'(u_top.u_commit.u_walk.index_q) + AGE_W'(5) + walk_updates;
           STEP_SETTLE:
-          to_handoff = (pipeline_read ? AGE_W'(3) : pipeline_rotate ? AGE_W'(2) :
-              pipeline_add ? AGE_W'(1) : '0) + AGE_W'(1) + walk_updates;
+          to_handoff = (pipeline_request ? AGE_W'(4) : pipeline_read ? AGE_W'(3) :
+              pipeline_rotate ? AGE_W'(2) : pipeline_add ? AGE_W'(1) : '0) + AGE_W'(1) +
+              walk_updates;
           STEP_UPDATE: to_handoff = walk_updates - updates_done;
           default: to_handoff = '0;
         endcase
@@ -455,7 +458,7 @@ module cbp_formal_window
         if (rst_n && started_q) begin
           // Walk pipeline and progress
           if (step != STEP_WALK && step != STEP_SETTLE) begin
-            assert (!pipeline_read && !pipeline_rotate && !pipeline_add);
+            assert (!pipeline_request && !pipeline_read && !pipeline_rotate && !pipeline_add);
           end
           if (step == STEP_WALK) begin
             assert (u_top.u_commit.u_walk.index_q < set_len[walk_window.win_type]);
@@ -479,6 +482,9 @@ module cbp_formal_window
           if (step == STEP_SETTLE || step == STEP_WALK) begin
             if (pipeline_add || pipeline_rotate)
               assert (pipeline_read || step == STEP_SETTLE || u_top.u_commit.u_walk.index_q != '0);
+            if (pipeline_read)
+              assert (pipeline_request || step == STEP_SETTLE ||
+                      u_top.u_commit.u_walk.index_q != '0);
           end
 
           // Ages

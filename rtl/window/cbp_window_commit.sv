@@ -42,9 +42,9 @@ module cbp_window_commit
 
   // Step time. From the hand-off that ends a step, the emitter sends the type's next window
   // within 30 cycles, 16 of its own and 14 more if the other type's packet is under way. After
-  // the decoder's last correction beat the engine needs LEN + (W - C) * RB + 7 cycles, behind
+  // the decoder's last correction beat the engine needs LEN + (W - C) * RB + 8 cycles, behind
   // at most one commit of the other type whose correction ended 25 or more cycles earlier. A
-  // step so ends within BUDGET + LEN_X + LEN_Z + 2 * W * RB + 36 cycles, inside the
+  // step so ends within BUDGET + LEN_X + LEN_Z + 2 * W * RB + 38 cycles, inside the
   // specification's T_STEP.
 
   // Corrections and windows in flight

@@ -1,9 +1,9 @@
 // Commit table walk, ring update and commit packet.
 // We take the oldest decided window and, unless it was lost, walk its type's table one entry
-// per cycle: table read, buffer read of the source column, rotation, and XOR into one of the 12
-// boundary or 24 frame accumulators. Once the pipeline is empty the boundary rows of window
-// rounds C to R - 1 are XORed into the ring one per cycle, and the frame accumulators go to the
-// egress as the commit packet.
+// per cycle: table read (two cycles), buffer read of the source column, rotation, and XOR into
+// one of the 12 boundary or 24 frame accumulators. Once the pipeline is empty the boundary rows
+// of window rounds C to R - 1 are XORed into the ring one per cycle, and the frame accumulators
+// go to the egress as the commit packet.
 module cbp_window_commit_walk
   import cbp_window_pkg::*;
 (
@@ -76,6 +76,7 @@ module cbp_window_commit_walk
   logic               [   RING_ROW_W-1:0]      update_place_q;
 
   // Walk pipeline
+  logic                                        request_valid_q;
   logic                                        read_valid_q;
   logic                                        rotate_valid_q;
   logic                                        rotate_kind_q;
@@ -101,7 +102,7 @@ module cbp_window_commit_walk
 
   assign table_len = len[window_q.win_type];
   assign type_rb = rb[window_q.win_type];
-  assign pipeline_empty = ~read_valid_q & ~rotate_valid_q & ~add_valid_q;
+  assign pipeline_empty = ~request_valid_q & ~read_valid_q & ~rotate_valid_q & ~add_valid_q;
   assign update_last = (update_round_q + 1'b1 == window_q.real_rounds) &
       (update_row_q + 1'b1 == type_rb);
   assign done = (step_q == STEP_HANDOFF) & packet_ready;
@@ -198,6 +199,7 @@ module cbp_window_commit_walk
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      request_valid_q <= 1'b0;
       read_valid_q <= 1'b0;
       rotate_valid_q <= 1'b0;
       rotate_kind_q <= 1'b0;
@@ -208,7 +210,8 @@ module cbp_window_commit_walk
       add_target_q <= '0;
       add_data_q <= '0;
     end else begin
-      read_valid_q <= table_re;
+      request_valid_q <= table_re;
+      read_valid_q <= request_valid_q;
       rotate_valid_q <= entry_used;
       rotate_kind_q <= table_entry.kind;
       rotate_target_q <= table_entry.target;

@@ -111,7 +111,7 @@ module cbp_window_top_chk
   always_comb begin
     logic [TYPES-1:0][AGE_W-1:0] type_time;
     for (int t = 0; t < TYPES; t++) begin
-      type_time[t] = AGE_W'(geom.len[t]) + AGE_W'(geom.w - geom.c) * AGE_W'(geom.rb[t]) + 5;
+      type_time[t] = AGE_W'(geom.len[t]) + AGE_W'(geom.w - geom.c) * AGE_W'(geom.rb[t]) + 6;
     end
     walk_time = (type_time[TYPE_X] > type_time[TYPE_Z]) ? type_time[TYPE_X] : type_time[TYPE_Z];
     latency = ((walk_time + 1 > 24) ? walk_time + 1 : AGE_W'(24)) +

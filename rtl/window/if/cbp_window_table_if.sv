@@ -1,4 +1,4 @@
-// Commit table read port of the register file, data in the cycle after the request
+// Commit table read port of the register file, data two cycles after the request
 interface cbp_window_table_if;
   import cbp_window_pkg::*;
 
