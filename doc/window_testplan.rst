@@ -146,6 +146,13 @@ Cases
      - refused enables for every geometry rule, refused writes while enabled and while a window
        is in flight, error responses, the TIMEOUT floor, unused bits, counter clear and
        write-one-to-clear (WR-3)
+   * - ``table_strobes``
+     - partial byte strobes on table entries never written since reset (merged with zeros,
+       every other entry still 0), on written entries (merged with the stored bytes) and on the
+       byte that holds no field, the traffic's tables built from partial writes in random byte
+       order, and after a reset of the front end alone every entry written before reads 0 and
+       a partial write merges with zeros. Every table read is checked against the register
+       map's rule, and the commits show what the commit engine read
    * - ``wr4_no_final``
      - first rounds with no final round before them, at every point of a window (WR-4)
    * - ``wr5_only_x``, ``wr5_only_z``
@@ -340,8 +347,8 @@ are these:
 
 * The counters saturate at 0xFFFFFFFF, which no case reaches, so the saturating arm of the
   counter in ``cbp_window_csr`` is never hit.
-* ENABLE cleared in the single cycle between the last table read of the enable check and its
-  decision. The host cannot aim a write at one cycle, and the two cases of ``check_stopped``
-  clear it during the table walk and during the wait.
+* ENABLE cleared in the two cycles between the last table read of the enable check and its
+  decision. The host cannot aim a write at them, and the two cases of ``check_stopped`` clear
+  it during the table walk and during the wait.
 * The arm of ``cbp_window_intake`` for a first round beat that writes no row, which no case
   reaches.

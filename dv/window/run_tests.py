@@ -116,7 +116,7 @@ def host_line(segment, command):
     name, args = command[0], command[1:]
     if name in ("write", "write_err"):
         fields = [hex32(args[0]), hex32(args[1])]
-    elif name == "read":
+    elif name in ("read", "write_strb"):
         fields = [hex32(a) for a in args[:3]]
     elif name == "read_err":
         fields = [hex32(args[0])]

@@ -624,6 +624,90 @@ def case_registers():
     return case.finish()
 
 
+class TableImage:
+    """Commit table contents as the register map defines them: a write replaces the bytes whose
+    strobe is set, bits 31:21 read 0, and every entry is 0 after reset."""
+
+    STORED = (1 << 21) - 1
+
+    def __init__(self):
+        self.words = {}
+
+    def write(self, t, i, data, strobes):
+        mask = sum(0xFF << 8 * b for b in range(4) if strobes >> b & 1)
+        old = self.words.get((t, i), 0)
+        self.words[(t, i)] = (old & ~mask | data & mask) & self.STORED
+
+    def read(self, t, i):
+        return ["read", TABLE_BASE[t] + 4 * i, self.words.get((t, i), 0), 0xFFFFFFFF]
+
+    def write_command(self, t, i, data, strobes):
+        self.write(t, i, data, strobes)
+        return ["write_strb", TABLE_BASE[t] + 4 * i, data, strobes]
+
+
+def strobed_tables(rng, image, geom):
+    """Writes every used entry of the geometry's tables in one to three partial writes, its bytes
+    in random order and the bytes outside each write's strobes random."""
+    cmds = []
+    for t in TYPES:
+        for i, entry in enumerate(geom.tables[t]):
+            lanes = [int(b) for b in rng.permutation(3)]
+            cut = sorted(int(k) for k in rng.choice([1, 2], size=int(rng.integers(0, 3)), replace=False))
+            for group in np.split(np.array(lanes), cut):
+                strobes = sum(1 << int(b) for b in group)
+                noise = int(rng.integers(0, 1 << 32))
+                mask = sum(0xFF << 8 * int(b) for b in group)
+                cmds.append(image.write_command(t, i, entry.word() & mask | noise & ~mask, strobes))
+            assert image.words[(t, i)] == entry.word()
+    return cmds
+
+
+def case_table_strobes():
+    rng = np.random.default_rng(1501)
+    case = Case("table_strobes", "Byte strobes on the commit tables: partial writes to entries never written "
+                "since reset merge with zeros and leave every other entry at zero, later partial writes merge "
+                "with the stored bytes, and the tables of the traffic are built from partial writes in random "
+                "byte order. After a reset of the front end alone every entry written before reads 0 again and "
+                "a partial write merges with zeros.", 1501, 80, 80)
+    css, wc, geom = css_setup(rng, 4, 2, basis="z")
+    touched = [("x", 5), ("x", 37), ("x", 69), ("z", 5), ("z", 37), ("z", 31), ("z", 63), ("z", 95), ("x", 95),
+               ("x", 0), ("z", 0)]
+
+    def traffic(image, front):
+        return (strobed_tables(rng, image, geom) + [image.read(t, 0) for t in TYPES]
+                + config_commands(geom)[:4] + enable_commands() + final_commands(front, 0x3FF))
+
+    image = TableImage()
+    first = wait_idle() + [image.read(t, i) for t, i in touched]
+    first += [image.write_command("x", 37, 0xA5A5A5A5, 0x2)] + [image.read(t, i) for t, i in touched[:4]]
+    first += [image.write_command("x", 69, 0xFFFFFFFF, 0x4)] + [image.read(t, i) for t, i in touched[:3]]
+    first += [image.write_command("x", 5, 0x12345678, 0x8)] + [image.read(t, i) for t, i in touched[:3]]
+    first += [image.write_command("x", 37, 0x00000011, 0x1), image.write_command("x", 37, 0x00FF0000, 0x6)]
+    first += [image.read(t, i) for t, i in touched[:3]]
+    first += [image.write_command("z", 95, 0x001ABCDE, 0x5)] + [image.read(t, i) for t, i in touched[4:9]]
+    for _ in range(32):
+        t, i = TYPES[int(rng.integers(2))], int(rng.integers(TABLE_MAX))
+        first.append(image.write_command(t, i, int(rng.integers(0, 1 << 32)), int(rng.integers(1, 16))))
+        first += [image.read(t, (i + k) % TABLE_MAX) for k in (0, 32, 64)]
+
+    rounds, truths = experiments(css, [8], 0.02, rng, basis="z")
+    plan = DecoderPlan(rng, truth_chooser(wc, truths, rng))
+    case.segment(geom, rounds, plan, lambda front: first + traffic(image, front))
+    written = sorted(image.words)
+
+    # after a reset every entry reads 0 again, whatever the RAM still holds
+    after = TableImage()
+    second = wait_idle() + [after.read(t, i) for t, i in written + touched]
+    second += [after.write_command("x", 69, 0x000000AB, 0x1)] + [after.read(t, i) for t, i in touched[:3]]
+    second += [after.write_command("z", 5, 0x00770000, 0x4)] + [after.read(t, i) for t, i in touched[3:5]]
+    rounds, truths = experiments(css, [8], 0.02, rng, basis="z")
+    plan = DecoderPlan(rng, truth_chooser(wc, truths, rng))
+    case.segment(geom, rounds, plan, lambda front: second + traffic(after, front),
+                 reset={"cycles": 3, "at": "host_done", "access": None})
+    return case.finish()
+
+
 def case_resets():
     rng = np.random.default_rng(1201)
     case = Case("resets", "A reset of the front end alone at every point of the traffic (in a round, a window "
@@ -867,7 +951,8 @@ def status_cases():
 def build_cases():
     cases = [case_basic(), case_two_buffers(), case_rate(3, "wr2_rate_c3"), case_rate(1, "wr2_rate_c1"),
              case_rb12(), case_one_type("z"), case_one_type("x"), case_dropped(), case_no_final(),
-             case_final_mid_window(), case_full_ring(), case_long_window(), case_registers(), case_resets(),
+             case_final_mid_window(), case_full_ring(), case_long_window(), case_registers(),
+             case_table_strobes(), case_resets(),
              case_back_to_back()]
     cases += [case_random(s, sr, cr) for s, sr, cr in ((11, 100, 100), (12, 60, 40), (13, 30, 90), (14, 75, 20))]
     cases += [case_random(s, 70, 70, one_type=t) for s, t in ((21, "x"), (22, "z"))]

@@ -71,7 +71,8 @@ module tb_window_host
 
   // Register port
   task automatic axil_write(input logic [AXIL_ADDR_W-1:0] addr, input logic [AXIL_DATA_W-1:0] data,
-                            output logic [1:0] resp, output bit done);
+                            input logic [AXIL_DATA_W/8-1:0] strobes, output logic [1:0] resp,
+                            output bit done);
     bit address_done;
     bit data_done;
     done = 0;
@@ -80,7 +81,7 @@ module tb_window_host
     s_axil_awaddr = addr;
     s_axil_wvalid = 1'b1;
     s_axil_wdata = data;
-    s_axil_wstrb = '1;
+    s_axil_wstrb = strobes;
     address_done = 0;
     data_done = 0;
     while (!(address_done && data_done) && !cut()) begin
@@ -139,11 +140,12 @@ module tb_window_host
   endtask
 
   task automatic write_checked(input logic [AXIL_ADDR_W-1:0] addr,
-                               input logic [AXIL_DATA_W-1:0] data, input logic [1:0] expected,
-                               input int line);
+                               input logic [AXIL_DATA_W-1:0] data,
+                               input logic [AXIL_DATA_W/8-1:0] strobes,
+                               input logic [1:0] expected, input int line);
     logic [1:0] resp;
     bit done;
-    axil_write(addr, data, resp, done);
+    axil_write(addr, data, strobes, resp, done);
     if (!done) return;
     tb_pkg::check(resp == expected, $sformatf(
                   "segment %0d command %0d: write %03h response %0d, expected %0d",
@@ -244,7 +246,7 @@ module tb_window_host
     longint first;
     first = tb_pkg::cycle;
     fork
-      write_checked(item.write_addr, item.write_data, RESP_OKAY, 0);
+      write_checked(item.write_addr, item.write_data, '1, RESP_OKAY, 0);
       read_checked(item.read_addr, item.read_value, item.read_mask, RESP_OKAY, 0);
     join
     tb_pkg::check(tb_pkg::first_cycle == first, $sformatf(
@@ -262,7 +264,7 @@ module tb_window_host
   function automatic int arguments_of(input string command);
     case (command)
       "write", "write_err", "read_min": return 2;
-      "read", "wait_status": return 3;
+      "read", "wait_status", "write_strb": return 3;
       "wait_reg": return 4;
       "read_err", "read_drained", "idle", "wait_rounds", "irq": return 1;
       "wait_syn", "wait_commit": return 2;
@@ -276,11 +278,15 @@ module tb_window_host
     case (tokens[0])
       "write": begin
         write_checked(AXIL_ADDR_W'(tb_pkg::hex_value(tokens[1])), AXIL_DATA_W'(tb_pkg::hex_value(
-                      tokens[2])), RESP_OKAY, line);
+                      tokens[2])), '1, RESP_OKAY, line);
+      end
+      "write_strb": begin
+        write_checked(AXIL_ADDR_W'(tb_pkg::hex_value(tokens[1])), AXIL_DATA_W'(tb_pkg::hex_value(
+                      tokens[2])), (AXIL_DATA_W / 8)'(tb_pkg::hex_value(tokens[3])), RESP_OKAY, line);
       end
       "write_err": begin
         write_checked(AXIL_ADDR_W'(tb_pkg::hex_value(tokens[1])), AXIL_DATA_W'(tb_pkg::hex_value(
-                      tokens[2])), RESP_SLVERR, line);
+                      tokens[2])), '1, RESP_SLVERR, line);
       end
       "read": begin
         read_checked(AXIL_ADDR_W'(tb_pkg::hex_value(tokens[1])), AXIL_DATA_W'(tb_pkg::hex_value(
