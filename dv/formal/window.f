@@ -1,4 +1,5 @@
 ../../rtl/common/cbp_pkg.sv
+../../syn/models/fakeregfile_64x64.sv
 ../../rtl/common/cbp_ram_1r1w.sv
 ../../rtl/msg/cbp_rotator.sv
 ../../rtl/window/cbp_window_pkg.sv
