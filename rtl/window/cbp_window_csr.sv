@@ -93,7 +93,7 @@ module cbp_window_csr
   // the first one.
   assign s_axil_awready = rst_n && !aw_full && !bvalid;
   assign s_axil_wready = rst_n && !w_full && !bvalid;
-  assign s_axil_arready = rst_n && !ar_full && !read_pending && !rvalid;
+  assign s_axil_arready = rst_n && !ar_full && !read_pending && !rvalid && !write_fire;
   assign s_axil_bvalid = rst_n && bvalid;
   assign s_axil_bresp = bresp;
   assign s_axil_rvalid = rst_n && rvalid;
@@ -309,8 +309,10 @@ module cbp_window_csr
   end
 
   // Host copy, read by register reads and by the old-word read of a write. A table read takes
-  // the port in the cycle after its address is accepted, and a write fires one cycle later if it
-  // meets one, so a write is always applied with its old word.
+  // the port in the cycle after its address is accepted. A write waits a cycle for such a read,
+  // and no read address is accepted while a write fires, so neither copy is ever read in the
+  // cycle it is written. We do not rely on what a macro returns for a word written in the same
+  // cycle.
   logic                   read_table;
   logic [WORD_ADDR_W-1:0] read_word;
   logic                   host_re;

@@ -30,6 +30,8 @@ bind cbp_window_csr cbp_window_csr_chk u_csr_chk (
     .timeout(timeout),
     .counter(counter),
     .table_we(table_we),
+    .host_read(host_re),
+    .port_read(port_read),
     .table_re(table_port.re),
     .table_type(table_port.win_type),
     .table_index(table_port.index),

@@ -34,6 +34,8 @@ module cbp_window_csr_chk
     input logic [  TIMEOUT_W-1:0]       timeout,
     input logic [   COUNTERS-1:0][31:0] counter,
     input logic                         table_we,
+    input logic                         host_read,
+    input logic                         port_read,
 
     input logic                          table_re,
     input logic                          table_type,
@@ -312,6 +314,8 @@ module cbp_window_csr_chk
   ));
   a_table_frozen :
   assert property (disable iff (!rst_n) enabled || checking |-> !table_we);
+  a_table_write_alone :
+  assert property (disable iff (!rst_n) table_we |-> !host_read && !port_read);
 
   // Enable check
   a_enable_after_check :
