@@ -213,7 +213,9 @@ value is free within these limits:
 ``TIMEOUT`` is far below the register's floor of 1,200. No unit relies on the floor (the timers
 and the post-reset drain only compare their counts with it), and a short time-out lets the
 proofs reach time-outs and the end of the drain within a few steps. The commit table read data
-is cut free, so the enable check may pass or refuse and the walk may read any entry. The data
+is cut free, so the enable check may pass or refuse and the walk may read any entry. Yosys takes
+the macro branch of the RAM wrapper, so the table RAMs are read as the ``fakeregfile_64x64``
+model, whose words are cut free with the other memories. The data
 words (ring rows, stored outcomes, correction buffers, accumulators, frame beats) are cut free
 as well, which can only add behaviour.
 
@@ -221,7 +223,8 @@ Proofs
 ~~~~~~
 
 All four proofs are unbounded, by k-induction of depth 2 with smtbmc and bitwuzla. Times are the
-wall times of one ``make formal -j2`` run, each proof on one core.
+wall times of the four proofs run one after the other (``make -j1 formal-window_order
+formal-window_ring formal-window_ready formal-window_latency``) on a shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -238,7 +241,7 @@ wall times of one ``make formal -j2`` run, each proof on one core.
        reset or after a final commit of that type, and the previous ``FIRST_ROUND`` plus ``C``
        otherwise. ``ROUNDS`` is ``C`` unless ``FINAL`` is set, and then 1 to ``C``. LOST and
        CONVERGED are never both set. At most three windows are uncommitted.
-     - 59 s
+     - 50 s
    * - ``window_ring``
      - No intake write lands on a ring row of a round that its type has not committed: neither
        a row of the rounds from the type's base to the round before the current one, nor a row
@@ -248,10 +251,10 @@ wall times of one ``make formal -j2`` run, each proof on one core.
        ``r`` sits at ring row ``(r · RB + j) mod 32``. The proof also asserts that the place the
        intake's running count gives the ring equals that row, so the ring writes where the
        round and row fields point.
-     - 84 s
+     - 103 s
    * - ``window_ready``
      - ``s_cor_tready`` equals ``rst_n`` in every cycle.
-     - 7 s
+     - 3 s
    * - ``window_latency``
      - A decided window leaves within ``L`` cycles while ``m_commit_tready`` is high (below).
      - 61 s

@@ -66,14 +66,14 @@ gate-window-synth: synth-check-flow
 gate-window: gate-window-synth
 	python3 dv/gate/gate_window_case.py --lanes $(GATE_LANES) --case $(GATE_WINDOW_CASE) \
 	  --out $(GATE_WINDOW_WORK)/case
-	@for file in $(GATE_WINDOW_NETLIST) $(GATE_WINDOW_STAT) $(GATE_CELL_MODELS); do \
+	@for file in $(GATE_WINDOW_NETLIST) $(GATE_WINDOW_STAT) $(GATE_CELL_MODELS) $(GATE_MACRO_MODELS); do \
 	  test -f $$file || { echo "gate-window: $$file missing" >&2; exit 1; }; \
 	done
 	@awk '/^ *[0-9]+ +[^ ]+ +cells$$/ { cells = $$1 } END { if (cells == "") exit 1; \
 	  print "gate-window: $(GATE_LANES) lanes, " cells " cells in the netlist" }' $(GATE_WINDOW_STAT) || \
 	  { echo "gate-window: no cell count in $(GATE_WINDOW_STAT)" >&2; exit 1; }
 	iverilog -g2012 -o $(GATE_WINDOW_WORK)/sim -s tb_window_gate \
-	  dv/gate/tb_window_gate.sv $(GATE_WINDOW_NETLIST) $(GATE_CELL_MODELS)
+	  dv/gate/tb_window_gate.sv $(GATE_WINDOW_NETLIST) $(GATE_CELL_MODELS) $(GATE_MACRO_MODELS)
 	rm -f $(GATE_WINDOW_WORK)/sim.log
 	cd $(GATE_WINDOW_WORK)/case && vvp -n $(GATE_WINDOW_WORK)/sim > $(GATE_WINDOW_WORK)/sim.log; \
 	  status=$$?; cat $(GATE_WINDOW_WORK)/sim.log; exit $$status
