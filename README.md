@@ -107,7 +107,7 @@ measured it.
 | SymbiYosys proofs (order and completeness, deadline decisions, step lengths, bank ownership) | all pass | 4 of 4 pass, the step proof bounded at 64 cycles | `make formal` |
 | mutant table, 30 one-line faults on copies of the RTL | every fault caught or proved equivalent, at most two waived | 24 caught, 5 proved equivalent, 1 waived (m07) | `make mutants` |
 | clock on ASAP7, slow corner, whole block before placement | 575 MHz | met on the fourth run, on the RTL of this landing: 1,647,269 cells, 240,635 µm², 248 macros, worst setup slack +217.2 ps (inside a variable-node bank), inputs +336.6 ps, outputs +614.6 ps, hold +48.8 ps | `make synth` |
-| layout at 575 MHz, WC and BC corners | routed, no DRC, no negative slack | not met: 6 of the 9 runs clean, 0 unrouted nets and 0 DRC each, setup and hold at WC / BC: register file (`csr`, 64 lanes, 2,892 cells: setup +414.0 / +567.3 ps, hold +7.6 / +43.4 ps), check-node array (`cn_array`, 2 lanes, 13,937 cells: setup +260.6 / +807.5 ps, hold +24.5 / +30.2 ps), controller (`iter_ctrl`, 64 lanes, 16,858 cells: setup +59.2 / +402.7 ps, hold +23.5 / +40.0 ps), message store (`msg_store`, 2 lanes, 16,084 cells: setup +277.2 / +506.1 ps, hold +35.9 / +40.9 ps), stream units (`stream`, 2 lanes, 11,192 cells: setup +91.2 / +432.3 ps, hold +26.9 / +41.2 ps) and variable-node array (`vn_array`, 1 lane, 21,313 cells: setup +295.1 / +552.1 ps, hold +30.0 / +40.1 ps). The front end's `window_stream` (2 lanes, 8,890 cells) is routed with 0 DRC and meets setup (+24.0 / +390.7 ps) but misses hold at BC on 192 outputs (hold +93.1 / -19.9 ps), because its clock tree is shallower than the 150 ps port budget. `bank_load` was in detailed routing (after global routing setup +9.9 ps at WC, hold -34.4 ps at BC on one macro read address), and `window_csr` (44,124 cells) was not started. `make pnr-report` also fails `cn_array`, `iter_ctrl`, `msg_store` and `stream`, whose summaries were written by an older script (see `syn/README.rst`) | `make pnr` |
+| layout at 575 MHz, WC and BC corners | routed, no DRC, no negative slack | not met: 6 of the 9 runs clean, 0 unrouted nets and 0 DRC each, setup and hold at WC / BC: register file (`csr`, 64 lanes, 2,892 cells: setup +414.0 / +567.3 ps, hold +7.6 / +43.4 ps), check-node array (`cn_array`, 2 lanes, 13,937 cells: setup +260.6 / +807.5 ps, hold +24.5 / +30.2 ps), controller (`iter_ctrl`, 64 lanes, 16,858 cells: setup +59.2 / +402.7 ps, hold +23.5 / +40.0 ps), message store (`msg_store`, 2 lanes, 16,084 cells: setup +277.2 / +506.1 ps, hold +35.9 / +40.9 ps), stream units (`stream`, 2 lanes, 11,192 cells: setup +91.2 / +432.3 ps, hold +26.9 / +41.2 ps) and variable-node array (`vn_array`, 1 lane, 21,313 cells: setup +295.1 / +552.1 ps, hold +30.0 / +40.1 ps). The front end's `window_stream` (2 lanes, 8,890 cells) is routed with 0 DRC and meets setup (+24.0 / +390.7 ps) but misses hold at BC on 192 outputs (hold +93.1 / -19.9 ps), because its clock tree is shallower than the 150 ps port budget. `bank_load` was in detailed routing (after global routing setup +9.9 ps at WC, hold -34.4 ps at BC on one macro read address), and `window_csr` (4,740 cells and 2 register-file macros after `make pnr-synth-window_csr`) was not started. `make pnr-report` also fails `cn_array`, `iter_ctrl`, `msg_store` and `stream`, whose summaries were written by an older script (see `syn/README.rst`) | `make pnr` |
 | gate-level check of the top level, from X in Icarus | passes one test, control outputs known after reset | passes at 2 lanes: 129,912-cell netlist with 40 register-file macros, 1,583 cycles from X, 6,183 checks against the model, every control output and register known after reset | `make gate` |
 
 The accuracy figure comes from the reference model, which the RTL matches bit for bit in every
@@ -146,8 +146,8 @@ front end's gate-level check.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| syndrome and commit packets against the transaction-level model | match | 29 passed, 0 failed in the window runner: the model's 94 tests, 25 cases on the 64-lane build, one on a 2-lane build and the two joined cases. Every packet of every case is compared, and every read of a status bit or counter where the specification fixes its value | `make test` |
-| front end joined to `cbp_top`, commits against the model with the decoder's bit-exact model in the loop | match, every correction within BUDGET, `s_cor_tready` never low | `joined_decoder` (10 memory experiments on the toric window codes at p = 1 %, 107 corrections, longest 951 cycles) and `joined_wr1` (an X window cut off at the deadline with an all-zero Z window behind it, 96-entry tables, longest correction 1,103 cycles) pass | `make test` |
+| syndrome and commit packets against the transaction-level model | match | 30 passed, 0 failed in the window runner: the model's 95 tests, 26 cases on the 64-lane build, one on a 2-lane build and the two joined cases. Every packet of every case is compared, and every read of a status bit or counter where the specification fixes its value | `make test` |
+| front end joined to `cbp_top`, commits against the model with the decoder's bit-exact model in the loop | match, every correction within BUDGET, `s_cor_tready` never low | `joined_decoder` (10 memory experiments on the toric window codes at p = 1 %, 107 corrections, longest 950 cycles) and `joined_wr1` (an X window cut off at the deadline with an all-zero Z window behind it, 96-entry tables, longest correction 1,103 cycles) pass | `make test` |
 | line and branch coverage of the front end's shipped RTL | 90 % each, every cover point hit | lines 99.3 % (727 of 732), branches 99.1 % (318 of 321), 48 of 48 cover points, two state-machine default arms excluded | `make coverage` |
 | SymbiYosys proofs at 2 lanes, W up to 3 (commit order and one packet per window, ring writes, `s_cor_tready`, commit latency) | all pass | 4 of 4 pass, unbounded by k-induction | `make formal` |
 | logical failures of the joined run | reported | 3 of 10 experiments in `joined_decoder` and 1 of 4 in `joined_wr1`, both of type Z, as the model scores them | `make test` |
@@ -157,5 +157,5 @@ front end's gate-level check.
 | clock on ASAP7, slow corner, before placement | 575 MHz | met: 138,658 cells, 17,600 µm², worst setup slack +269.8 ps (register to register, the ring's admission path), from inputs +483.8 ps, to outputs +271.6 ps, hold +53.5 ps | `make synth-window` |
 | gate-level check, from X in Icarus | passes one test, control outputs known after reset | passes at 2 lanes: 52,537-cell netlist, case `random_two_type_31_lanes2` in 10,681 cycles from X, 46,314 checks against the case, every control output and register known after reset | `make gate-window` |
 
-The front end does not pass `make pnr` yet: `window_stream` routes clean but misses hold at the BC corner on its outputs by 19.9 ps, and `window_csr` has only been synthesized (see [doc/known_issues.rst](doc/known_issues.rst)).
+The front end does not pass `make pnr` yet: `window_stream` routes clean but misses hold at the BC corner on its outputs by 19.9 ps, and `window_csr` has not been laid out (see [doc/known_issues.rst](doc/known_issues.rst)).
 
