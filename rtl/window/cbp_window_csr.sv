@@ -308,11 +308,11 @@ module cbp_window_csr
     end
   end
 
-  // Host copy, read by register reads and by the old-word read of a write. A table read takes
-  // the port in the cycle after its address is accepted. A write waits a cycle for such a read,
-  // and no read address is accepted while a write fires, so neither copy is ever read in the
-  // cycle it is written. We do not rely on what a macro returns for a word written in the same
-  // cycle.
+  // Host copy, for register reads and the old word of a write. A table read uses it in the cycle
+  // after its address is accepted, a write waits a cycle for such a read, and no address is
+  // accepted while a write fires. The port copy is written only while disabled and idle, when
+  // nothing reads it. So no copy is read in a cycle it is written, and we do not rely on what a
+  // macro returns then.
   logic                   read_table;
   logic [WORD_ADDR_W-1:0] read_word;
   logic                   host_re;
