@@ -150,8 +150,9 @@ Cases
      - partial byte strobes on table entries never written since reset (merged with zeros,
        every other entry still 0), on written entries (merged with the stored bytes) and on the
        byte that holds no field, the traffic's tables built from partial writes in random byte
-       order, and after a reset of the front end alone every entry written before reads 0 and
-       a partial write merges with zeros. Every table read is checked against the register
+       order, and after a reset of the front end alone every entry written before reads 0, an
+       enable with the old table lengths is refused on the all-zero entries, and a partial write
+       merges with zeros. Every table read is checked against the register
        map's rule, and the commits show what the commit engine read
    * - ``wr4_no_final``
      - first rounds with no final round before them, at every point of a window (WR-4)

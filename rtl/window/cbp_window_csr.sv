@@ -256,14 +256,11 @@ module cbp_window_csr
   // Both copies go on macros. In flops they were most of the unit's cells.
   localparam int unsigned TABLE_FLOP_BITS_MAX = 0;
 
+  // Slot 3 does not occur, because an index is below 96
   function automatic logic [STORED_W-1:0] entry_in(input logic [WORD_W-1:0] word,
                                                    input logic [SLOT_W-1:0] slot);
-    unique case (slot)
-      2'd0: return word[0+:STORED_W];
-      2'd1: return word[STORED_W+:STORED_W];
-      2'd2: return word[2*STORED_W+:STORED_W];
-      default: return '0;
-    endcase
+    return slot[1] ? word[2*STORED_W+:STORED_W] :
+        (slot[0] ? word[STORED_W+:STORED_W] : word[0+:STORED_W]);
   endfunction
 
   logic [       WORDS-1:0]               word_written;

@@ -668,8 +668,9 @@ def case_table_strobes():
     case = Case("table_strobes", "Byte strobes on the commit tables: partial writes to entries never written "
                 "since reset merge with zeros and leave every other entry at zero, later partial writes merge "
                 "with the stored bytes, and the tables of the traffic are built from partial writes in random "
-                "byte order. After a reset of the front end alone every entry written before reads 0 again and "
-                "a partial write merges with zeros.", 1501, 80, 80)
+                "byte order. After a reset of the front end alone every entry written before reads 0 again, an "
+                "enable with the old table lengths is refused on the all-zero entries, and a partial write "
+                "merges with zeros.", 1501, 80, 80)
     css, wc, geom = css_setup(rng, 4, 2, basis="z")
     touched = [("x", 5), ("x", 37), ("x", 69), ("z", 5), ("z", 37), ("z", 31), ("z", 63), ("z", 95), ("x", 95),
                ("x", 0), ("z", 0)]
@@ -696,9 +697,18 @@ def case_table_strobes():
     case.segment(geom, rounds, plan, lambda front: first + traffic(image, front))
     written = sorted(image.words)
 
-    # after a reset every entry reads 0 again, whatever the RAM still holds
+    # after a reset every entry reads 0 again, whatever the RAM still holds, so the enable check
+    # finds the all-zero first entry of TABLE_X, a boundary entry below C * RB, and refuses
     after = TableImage()
+    refused = 1 << ERROR_BITS["ENABLE_REFUSED"]
+    assert geom.tables["x"] and 0 < geom.c * geom.rb["x"]
     second = wait_idle() + [after.read(t, i) for t, i in written + touched]
+    second += config_commands(geom)[:4] + [["write", REG["CONTROL"], 1],
+                                           ["wait_reg", REG["ERROR"], refused, refused, 4000],
+                                           ["wait_status", 0, 3, 4000],
+                                           ["read", REG["CONTROL"], 0, 0xFFFFFFFF],
+                                           ["write", REG["ERROR"], refused],
+                                           ["read", REG["ERROR"], 0, refused]]
     second += [after.write_command("x", 69, 0x000000AB, 0x1)] + [after.read(t, i) for t, i in touched[:3]]
     second += [after.write_command("z", 5, 0x00770000, 0x4)] + [after.read(t, i) for t, i in touched[3:5]]
     rounds, truths = experiments(css, [8], 0.02, rng, basis="z")
