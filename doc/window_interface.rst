@@ -213,10 +213,11 @@ window packets at their last beat. ``NEXT_SEQ`` moves on when a window is chosen
 before its first beat, so while a window packet is being sent it already reads the number after
 that packet's.
 
-``BASE_X`` and ``BASE_Z`` read ``b`` less the first round of the experiment. After the final
-commit of an experiment they read one past its final round until the first beat of the next
-experiment's first round. The base round of a type with ``RB = 0`` follows the admitted rounds,
-so its register reads the number of rounds admitted in the experiment.
+``BASE_X`` and ``BASE_Z`` read ``b`` less the first round of the experiment, modulo 2^24 like every
+round number at the ports. After the final commit of an experiment they read one past its final
+round until the first beat of the next experiment's first round. The base round of a type with
+``RB = 0`` follows the admitted rounds, so its register reads the number of rounds admitted in the
+experiment.
 
 The commit of a window covers ``K`` rounds, ``K = min(C, F − b + 1)`` when the final round is
 known and ``K = C`` otherwise. Its commit is final when ``b + K − 1 = F``.
@@ -243,13 +244,20 @@ A taken correction is stored whole. At its ``tlast``, its window is committed as
 correction is not exactly 25 beats long (``ERROR.MALFORMED``) or its REJECTED bit is set
 (``ERROR.REJECTED``). Otherwise it is applied as below.
 
-Each window in flight has a timer that starts at its last syndrome beat. If no correction has
-been taken for the oldest window in flight that has none within ``TIMEOUT`` cycles of that beat,
-the window is committed as lost (``ERROR.TIMEOUT``, ``CNT_TIMEOUT``). A correction whose first beat is
-accepted exactly ``TIMEOUT`` cycles after the last syndrome beat is still taken. A correction
-that arrives after its window was lost matches no window and is drained. The timers and the
-post-reset drain compare with ``TIMEOUT`` as it reads in each cycle, so a write to it also applies
-to the windows already in flight and to a drain under way.
+Each window in flight has a timer that starts at its last syndrome beat. If no correction has been
+taken for the oldest window in flight that has none within ``TIMEOUT`` cycles of that beat, the
+window is committed as lost (``ERROR.TIMEOUT``, ``CNT_TIMEOUT``). A correction whose first beat is
+accepted exactly ``TIMEOUT`` cycles after the last syndrome beat is still taken. A correction that
+arrives after its window was lost matches no window and is drained. The timers and the post-reset
+drain compare with ``TIMEOUT`` as it reads in each cycle, so a write to it also applies to the
+windows already in flight and to a drain under way.
+
+The time-out and the post-reset drain rely on the decoder's deadline. Because ``s_cor_tready`` stays
+high, the decoder ends every correction within its ``BUDGET`` cycles of the packet's last beat.
+``TIMEOUT`` must therefore be at least the decoder's ``BUDGET``, or windows that the decoder answers
+in time can be lost and stale corrections can outlast the drain. The floor of 1,200 covers the
+decoder's default ``BUDGET`` of 1,150, and a host that raises ``BUDGET`` must raise ``TIMEOUT`` with
+it.
 
 Commit tables
 -------------
@@ -361,14 +369,14 @@ becomes valid. A read returns the value of its register in the cycle after its a
 accepted. If a write to the same register takes effect in that cycle, the read returns the value
 before the write.
 
-Registers marked G (geometry) accept a write only while ``ENABLED`` and ``CHECKING`` are clear,
-the block is idle and no round is in the ring. Otherwise the write is ignored, gets ``OKAY`` and
-sets ``ERROR.WRITE_REFUSED``. The block is idle when no window packet or flush packet is being
-sent, no window is in flight, no correction is being stored or applied and no commit packet waits
-or is being sent.
-The block is not idle after reset until the flush packet has been sent (see Reset), and a
-correction that is drained does not make it busy. A round whose first beat has been accepted and
-whose rows are not all in the ring yet counts as a round in the ring here. A refused write sets the flag whatever its byte strobes.
+Registers marked G (geometry) are read-write, but they accept a write only while ``ENABLED`` and
+``CHECKING`` are clear, the block is idle and no round is in the ring. Otherwise the write is
+ignored, gets ``OKAY`` and sets ``ERROR.WRITE_REFUSED``. The block is idle when no window packet or
+flush packet is being sent, no window is in flight, no correction is being stored or applied and no
+commit packet waits or is being sent. The block is not idle after reset until the flush packet has
+been sent (see Reset), and a correction that is drained does not make it busy. A round whose first
+beat has been accepted and whose rows are not all in the ring yet counts as a round in the ring
+here. A refused write sets the flag whatever its byte strobes.
 
 .. list-table::
    :header-rows: 1
@@ -556,19 +564,34 @@ every step until the ring is full, and from then on ``s_rnd`` stalls.
 Reset
 -----
 
-Reset clears every register and counter, the ring, the stored outcomes, the experiment state,
-the windows in flight, the correction buffers and the commit packet. While ``rst_n`` is low no
-port accepts a transfer (every ready low) and no output is valid, and ``irq`` is low.
+Reset returns every register to its reset value and clears every counter, the ring, the stored
+outcomes, the experiment state, the windows in flight, the correction buffers and the commit packet.
+While ``rst_n`` is low no port accepts a transfer (every ready low) and no output is valid, and
+``irq`` is low. In the first cycle after ``rst_n`` rises ``s_axil_awready``, ``s_axil_wready``,
+``s_axil_arready`` and ``s_cor_tready`` are high, and no round beat is accepted because reset
+clears ENABLE.
 
 The decoder may not have been reset with the front end. It may hold part of a syndrome packet and
-still return corrections of windows sent before the reset, whose sequence numbers the new
-windows would reuse. So after reset the front end first sends one flush packet, 12 zero beats
-with sequence number 0 and slot 0, which ends any partial packet in the decoder. It then drains
-every correction until ``TIMEOUT`` cycles after the flush packet's last beat was accepted
-(``STATUS.DRAINING``), counting each in ``CNT_DRAINED`` without a flag. A correction that starts
-in the drain is drained to its ``tlast``. Windows are sent only after the drain. The flush
-packet is sent whether the block is enabled or not, and rounds may be admitted during the
-drain.
+still return corrections of windows sent before the reset, whose sequence numbers the new windows
+would reuse. So after reset the front end first sends one flush packet, 12 zero beats with sequence
+number 0 and slot 0, which ends any partial packet in the decoder. It then drains every correction
+until ``TIMEOUT`` cycles after the flush packet's last beat was accepted (``STATUS.DRAINING``),
+counting each in ``CNT_DRAINED`` without a flag. The flush packet is not a window packet. It does
+not count in ``CNT_WINDOWS`` and does not move ``NEXT_SEQ``, so the first window after reset takes
+sequence number 1. A correction that starts in the drain is drained to its ``tlast``. Windows are
+sent only after the drain. The flush packet is sent whether the block is enabled or not, and rounds
+may be admitted during the drain.
+
+A reset of the decoder alone drops the packets it holds and the correction it is sending, and it
+leaves every decoder slot invalid. A window whose packet was dropped gets no correction and is
+committed as lost, at its time-out or when the correction of a later window arrives. Every later
+packet, including the remaining beats of a packet cut by the reset, comes back as a rejected
+correction until the host has loaded the window codes again and swapped them in, so those windows
+are lost too. A correction cut by the reset has no ``tlast``, and the front end takes the next
+correction's beats as its continuation, so that window is lost as MALFORMED and the next one at its
+time-out or by a skip. To avoid these losses the host disables the front end and waits for
+``STATUS.IDLE`` before it resets the decoder, then reloads the window codes and enables the front
+end again.
 
 Requests that meet
 ------------------

@@ -142,6 +142,13 @@
 #define CBP_WINDOW_RND_FIRST              0x1u
 #define CBP_WINDOW_RND_FINAL              0x2u
 
+/* Syndrome and commit streams */
+#define CBP_WINDOW_SYN_TUSER_SEQ_MASK     0x0FFFFu
+#define CBP_WINDOW_SYN_TUSER_SLOT         0x10000u
+#define CBP_WINDOW_COMMIT_FRAME_BEATS     24u
+#define CBP_WINDOW_COMMIT_STATUS_BEAT     24u
+#define CBP_WINDOW_COMMIT_TUSER_STATUS    0x1u
+
 /* Commit status beat fields (64-bit) */
 #define CBP_WINDOW_ST_SEQ_SHIFT           0u
 #define CBP_WINDOW_ST_SEQ_MASK            0x000000000000FFFFull
