@@ -320,7 +320,7 @@ module cbp_window_csr
   ) || table_offset(
       ar_addr[AXIL_ADDR_W-1:2], PAGE_Z
   );
-  assign read_table_now = ar_full && read_table;
+  assign read_table_now = ar_full && read_table && (ar_addr[1:0] == 2'b00);
   assign read_word = {ar_addr[11], ar_addr[PLACE_W+1:2]};
   assign host_re = read_table_now || (write_fire && table_write_hit);
   assign host_raddr = read_table_now ? read_word : table_write_word;
