@@ -155,7 +155,7 @@ front end's gate-level check.
 | one round every 575 cycles with every decode at the deadline, 96-entry tables, `W · RB = 12` | no stall with `C = 3` | no stall cycle with `C = 3`, stalls counted and every commit exact with `C = 1` (`wr2_rate_c3`, `wr2_rate_c1`) | `make test` |
 | mutant table, 30 one-line faults on copies of the RTL | every fault caught or proved equivalent, at most two waived | 28 caught, 2 proved equivalent, 0 waived | `make mutants` |
 | clock on ASAP7, slow corner, before placement | 575 MHz | met: 99,930 cells with 2 register-file macros (the commit tables), 13,448 µm², worst setup slack +176.6 ps (register to register, from the commit engine into a ring row through the intake's admission), from inputs +491.7 ps, to outputs +235.9 ps, hold +53.6 ps | `make synth-window` |
-| gate-level check, from X in Icarus | passes one test, control outputs known after reset | fails after the merge with main: on the 2-lane netlist with 2 register-file macros, case `random_two_type_31_lanes2`, `ROUND_NEXT` reads `00X00000` at cycle 48 after reset (2 errors in 46,618 checks). It passed on this branch before the merge (13,605 cells, 10,774 cycles) | `make gate-window` |
+| gate-level check, from X in Icarus | passes one test, control outputs known after reset | fails: on the 2-lane netlist (13,675 cells, 2 register-file macros), case `random_two_type_31_lanes2`, every control output is known after reset, but `ROUND_NEXT` reads `00X00000` at cycle 48 (2 errors in 46,618 checks). The X is the cell models' view of a reset that ABC merged into the intake's `round_next` increment logic, not a missing reset ([doc/known_issues.rst](doc/known_issues.rst)) | `make gate-window` |
 
 The front end does not pass `make pnr` yet: `window_stream` routes clean but misses hold at the BC corner on its outputs by 19.9 ps, and `window_csr` has not been laid out (see [doc/known_issues.rst](doc/known_issues.rst)).
 
