@@ -133,6 +133,12 @@ decoder's model on the same packets, each arriving in the cycle the testbench sa
 and every correction must match the model in its columns, its whole status beat and its age.
 The arrival cycles come from the front end, which the decoder model does not predict.
 
+With the commit tables on register-file macros both joined cases pass (``make test``, or
+``python3 dv/window/run_tests.py --builds joined --cases joined_decoder,joined_wr1`` alone).
+``joined_decoder`` makes 10,637 checks over 107 corrections, the longest 950 cycles, and
+``joined_wr1`` 4,168 checks over 41 corrections, the longest 1,103 cycles. The joined
+testbench takes about 18 minutes to build with two jobs on a shared machine.
+
 Each kind of check above fired on faults planted in a scratch copy of the RTL: a status bit or
 counter changed as it is read, CYCLES, LATE or ITERATIONS changed, and every correction delayed
 by one cycle with CYCLES to match.
