@@ -222,9 +222,12 @@ as well, which can only add behaviour.
 Proofs
 ~~~~~~
 
-All four proofs are unbounded, by k-induction of depth 2 with smtbmc and bitwuzla. Times are the
-wall times of the four proofs run one after the other (``make -j1 formal-window_order
-formal-window_ring formal-window_ready formal-window_latency``) on a shared machine.
+All four proofs are unbounded, by k-induction of depth 2 with smtbmc and bitwuzla, and each
+``.sby`` file stops its proof after 300 s. Times are wall times of ``make formal-<proof>``, one
+proof at a time on three cores of a shared machine with a load of 12 to 14 on eight cores and
+simulation builds beside it. With the table RAMs on the macro model, ``window_ring`` spends
+about 160 s in its first induction step. Run beside a synthesis, ``window_ring`` and
+``window_latency`` once reached the 300 s limit, so the margin depends on the load.
 
 .. list-table::
    :header-rows: 1
@@ -241,7 +244,7 @@ formal-window_ring formal-window_ready formal-window_latency``) on a shared mach
        reset or after a final commit of that type, and the previous ``FIRST_ROUND`` plus ``C``
        otherwise. ``ROUNDS`` is ``C`` unless ``FINAL`` is set, and then 1 to ``C``. LOST and
        CONVERGED are never both set. At most three windows are uncommitted.
-     - 50 s
+     - 124 s
    * - ``window_ring``
      - No intake write lands on a ring row of a round that its type has not committed: neither
        a row of the rounds from the type's base to the round before the current one, nor a row
@@ -251,13 +254,13 @@ formal-window_ring formal-window_ready formal-window_latency``) on a shared mach
        ``r`` sits at ring row ``(r · RB + j) mod 32``. The proof also asserts that the place the
        intake's running count gives the ring equals that row, so the ring writes where the
        round and row fields point.
-     - 103 s
+     - 177 s
    * - ``window_ready``
      - ``s_cor_tready`` equals ``rst_n`` in every cycle.
-     - 3 s
+     - 6 s
    * - ``window_latency``
      - A decided window leaves within ``L`` cycles while ``m_commit_tready`` is high (below).
-     - 61 s
+     - 102 s
 
 A window is decided when its entry in the commit engine no longer waits for a correction or takes
 one, that is when its correction has ended or it is lost. Its count starts in the first cycle in
