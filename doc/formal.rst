@@ -226,7 +226,7 @@ All four proofs are unbounded, by k-induction of depth 2 with smtbmc and bitwuzl
 ``.sby`` file stops its proof after 300 s. Times are wall times of ``make formal-<proof>``, one
 proof at a time on three cores of a shared machine with a load of 12 to 14 on eight cores and
 simulation builds beside it. With the table RAMs on the macro model, ``window_ring`` spends
-about 160 s in its first induction step. Run beside a synthesis, ``window_ring`` and
+about 160 s in its first induction step. On a more heavily loaded machine ``window_ring`` and
 ``window_latency`` once reached the 300 s limit, so the margin depends on the load.
 
 .. list-table::
