@@ -457,11 +457,14 @@ and is reported as incomplete. The runs that hit each point are written to
 Gaps
 ~~~~
 
-``make coverage`` measured 708 of 713 lines and 307 of 310 branches of ``rtl/window``
-(727 of 732 lines, 99.3 %, and 318 of 321 branches, 99.1 %, with the shared rotator and RAM
-wrapper). The ``default`` arms of the state machines of ``cbp_window_csr`` and
-``cbp_window_commit_walk`` are excluded, because every transition goes to a listed state and
-reset starts in one. They stay in the RTL to bring a corrupted state back to idle. The misses
+With the commit tables on register-file macros, the front end's half of ``make coverage``
+(``python3 dv/window/run_tests.py --coverage`` and then ``dv/cov/report.py``, 37 runs) measured
+740 of 747 lines and 326 of 329 branches of ``rtl/window`` (759 of 766 lines, 99.1 %, and
+337 of 340 branches, 99.1 %, with the shared rotator and RAM wrapper), and every one of the
+55 cover points was hit. The decoder's half was not run with it, so the report failed on the
+missing decoder data and the decoder's exclusions, which then match nothing. The ``default``
+arms of the state machines of ``cbp_window_csr`` and ``cbp_window_commit_walk`` are excluded,
+because every transition goes to a listed state and reset starts in one. They stay in the RTL to bring a corrupted state back to idle. The misses
 are these:
 
 * The counters saturate at 0xFFFFFFFF, which no case reaches, so the saturating arm of the

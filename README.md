@@ -148,7 +148,7 @@ front end's gate-level check.
 | --- | --- | --- | --- |
 | syndrome and commit packets against the transaction-level model | match | 30 passed, 0 failed in the window runner: the model's 95 tests, 26 cases on the 64-lane build, one on a 2-lane build and the two joined cases. Every packet of every case is compared, and every read of a status bit or counter where the specification fixes its value | `make test` |
 | front end joined to `cbp_top`, commits against the model with the decoder's bit-exact model in the loop | match, every correction within BUDGET, `s_cor_tready` never low | `joined_decoder` (10 memory experiments on the toric window codes at p = 1 %, 107 corrections, longest 950 cycles) and `joined_wr1` (an X window cut off at the deadline with an all-zero Z window behind it, 96-entry tables, longest correction 1,103 cycles) pass | `make test` |
-| line and branch coverage of the front end's shipped RTL | 90 % each, every cover point hit | lines 99.3 % (727 of 732), branches 99.1 % (318 of 321), 48 of 48 cover points, two state-machine default arms excluded | `make coverage` |
+| line and branch coverage of the front end's shipped RTL | 90 % each, every cover point hit | lines 99.1 % (759 of 766), branches 99.1 % (337 of 340), 55 of 55 cover points, two state-machine default arms excluded | `make coverage` |
 | SymbiYosys proofs at 2 lanes, W up to 3 (commit order and one packet per window, ring writes, `s_cor_tready`, commit latency) | all pass | 4 of 4 pass, unbounded by k-induction | `make formal` |
 | logical failures of the joined run | reported | 3 of 10 experiments in `joined_decoder` and 1 of 4 in `joined_wr1`, both of type Z, as the model scores them | `make test` |
 | logical failures of windowed decoding against a decode of each whole experiment, float64 decoder on both, toric window codes | reported, windowed not far above whole-history | 1,000 memory experiments at each rate: 186 against 174 at p = 1 %, 49 against 45 at p = 0.5 % | `make window-history` |
