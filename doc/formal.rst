@@ -213,15 +213,21 @@ value is free within these limits:
 ``TIMEOUT`` is far below the register's floor of 1,200. No unit relies on the floor (the timers
 and the post-reset drain only compare their counts with it), and a short time-out lets the
 proofs reach time-outs and the end of the drain within a few steps. The commit table read data
-is cut free, so the enable check may pass or refuse and the walk may read any entry. The data
+is cut free, so the enable check may pass or refuse and the walk may read any entry. Yosys takes
+the macro branch of the RAM wrapper, so the table RAMs are read as the ``fakeregfile_64x64``
+model, whose words are cut free with the other memories. The data
 words (ring rows, stored outcomes, correction buffers, accumulators, frame beats) are cut free
 as well, which can only add behaviour.
 
 Proofs
 ~~~~~~
 
-All four proofs are unbounded, by k-induction of depth 2 with smtbmc and bitwuzla. Times are the
-wall times of one ``make formal -j2`` run, each proof on one core.
+All four proofs are unbounded, by k-induction of depth 2 with smtbmc and bitwuzla, and each
+``.sby`` file stops its proof after 300 s. Times are wall times of ``make formal-<proof>``, one
+proof at a time on three cores of a shared machine with a load of 12 to 14 on eight cores and
+simulation builds beside it. With the table RAMs on the macro model, ``window_ring`` spends
+about 160 s in its first induction step. On a more heavily loaded machine ``window_ring`` and
+``window_latency`` once reached the 300 s limit, so the margin depends on the load.
 
 .. list-table::
    :header-rows: 1
@@ -238,7 +244,7 @@ wall times of one ``make formal -j2`` run, each proof on one core.
        reset or after a final commit of that type, and the previous ``FIRST_ROUND`` plus ``C``
        otherwise. ``ROUNDS`` is ``C`` unless ``FINAL`` is set, and then 1 to ``C``. LOST and
        CONVERGED are never both set. At most three windows are uncommitted.
-     - 59 s
+     - 124 s
    * - ``window_ring``
      - No intake write lands on a ring row of a round that its type has not committed: neither
        a row of the rounds from the type's base to the round before the current one, nor a row
@@ -248,24 +254,24 @@ wall times of one ``make formal -j2`` run, each proof on one core.
        ``r`` sits at ring row ``(r · RB + j) mod 32``. The proof also asserts that the place the
        intake's running count gives the ring equals that row, so the ring writes where the
        round and row fields point.
-     - 84 s
+     - 177 s
    * - ``window_ready``
      - ``s_cor_tready`` equals ``rst_n`` in every cycle.
-     - 7 s
+     - 6 s
    * - ``window_latency``
      - A decided window leaves within ``L`` cycles while ``m_commit_tready`` is high (below).
-     - 61 s
+     - 102 s
 
 A window is decided when its entry in the commit engine no longer waits for a correction or takes
 one, that is when its correction has ended or it is lost. Its count starts in the first cycle in
 which it and every window sent before it are decided, and its status beat must be accepted
 within ``L`` cycles counting that cycle as the first, provided ``m_commit_tready`` has been high
-in every one of them. With ``T`` the longest walk of a type, ``LEN + (W − C) · RB + 5`` cycles,
+in every one of them. With ``T`` the longest walk of a type, ``LEN + (W − C) · RB + 6`` cycles,
 
     ``L = max(24, T + 1) + max(25, T + 1) + 26``
 
 which allows one packet just taken by the egress and one older commit ahead of the window. At
-the sizes of the proof ``T`` is at most 12 and ``L`` is 75 cycles. The bound comes from the
+the sizes of the proof ``T`` is at most 13 and ``L`` is 75 cycles. The bound comes from the
 walk and egress timing. The proof shows that it holds, not that it is ever reached.
 
 Assumptions

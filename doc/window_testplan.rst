@@ -133,6 +133,12 @@ decoder's model on the same packets, each arriving in the cycle the testbench sa
 and every correction must match the model in its columns, its whole status beat and its age.
 The arrival cycles come from the front end, which the decoder model does not predict.
 
+With the commit tables on register-file macros both joined cases pass (``make test``, or
+``python3 dv/window/run_tests.py --builds joined --cases joined_decoder,joined_wr1`` alone).
+``joined_decoder`` makes 10,637 checks over 107 corrections, the longest 950 cycles, and
+``joined_wr1`` 4,168 checks over 41 corrections, the longest 1,103 cycles. The joined
+testbench takes about 18 minutes to build with two jobs on a shared machine.
+
 Each kind of check above fired on faults planted in a scratch copy of the RTL: a status bit or
 counter changed as it is read, CYCLES, LATE or ITERATIONS changed, and every correction delayed
 by one cycle with CYCLES to match.
@@ -162,6 +168,14 @@ Cases
      - refused enables for every geometry rule, refused writes while enabled and while a window
        is in flight, error responses, the TIMEOUT floor, unused bits, counter clear and
        write-one-to-clear (WR-3)
+   * - ``table_strobes``
+     - partial byte strobes on table entries never written since reset (merged with zeros,
+       every other entry still 0), on written entries (merged with the stored bytes) and on the
+       byte that holds no field, the traffic's tables built from partial writes in random byte
+       order, and after a reset of the front end alone every entry written before reads 0, an
+       enable with the old table lengths is refused on the all-zero entries, and a partial write
+       merges with zeros. Every table read is checked against the register
+       map's rule, and the commits show what the commit engine read
    * - ``wr4_no_final``
      - first rounds with no final round before them, at every point of a window (WR-4)
    * - ``wr5_only_x``, ``wr5_only_z``
@@ -736,18 +750,21 @@ and is reported as incomplete. The runs that hit each point are written to
 Gaps
 ~~~~
 
-``make coverage`` measured 708 of 713 lines and 307 of 310 branches of ``rtl/window``
-(727 of 732 lines, 99.3 %, and 318 of 321 branches, 99.1 %, with the shared rotator and RAM
-wrapper). The ``default`` arms of the state machines of ``cbp_window_csr`` and
-``cbp_window_commit_walk`` are excluded, because every transition goes to a listed state and
-reset starts in one. They stay in the RTL to bring a corrupted state back to idle. The misses
+With the commit tables on register-file macros, the front end's half of ``make coverage``
+(``python3 dv/window/run_tests.py --coverage`` and then ``dv/cov/report.py``, 37 runs) measured
+740 of 747 lines and 326 of 329 branches of ``rtl/window`` (759 of 766 lines, 99.1 %, and
+337 of 340 branches, 99.1 %, with the shared rotator and RAM wrapper), and every one of the
+55 cover points was hit. The decoder's half was not run with it, so the report failed on the
+missing decoder data and the decoder's exclusions, which then match nothing. The ``default``
+arms of the state machines of ``cbp_window_csr`` and ``cbp_window_commit_walk`` are excluded,
+because every transition goes to a listed state and reset starts in one. They stay in the RTL to bring a corrupted state back to idle. The misses
 are these:
 
 * The counters saturate at 0xFFFFFFFF, which no case reaches, so the saturating arm of the
   counter in ``cbp_window_csr`` is never hit.
-* ENABLE cleared in the single cycle between the last table read of the enable check and its
-  decision. The host cannot aim a write at one cycle, and the two cases of ``check_stopped``
-  clear it during the table walk and during the wait.
+* ENABLE cleared in the two cycles between the last table read of the enable check and its
+  decision. The host cannot aim a write at them, and the two cases of ``check_stopped`` clear
+  it during the table walk and during the wait.
 * The arm of ``cbp_window_intake`` for a first round beat that writes no row, which no case
   reaches.
 

@@ -123,7 +123,7 @@ def host_line(segment, command):
         fields = [str(int(g)) for g in gaps] + [str(len(writes)), str(len(reads))]
         for request in writes + reads:
             fields += [hex32(a) for a in request]
-    elif name == "read":
+    elif name in ("read", "write_strb"):
         fields = [hex32(a) for a in args[:3]]
     elif name == "read_err":
         fields = [hex32(args[0])]

@@ -107,7 +107,7 @@ measured it.
 | SymbiYosys proofs (order and completeness, deadline decisions, step lengths, bank ownership) | all pass | 4 of 4 pass, the step proof bounded at 64 cycles | `make formal` |
 | mutant table, 30 one-line faults on copies of the RTL | every fault caught or proved equivalent, at most two waived | 24 caught, 5 proved equivalent, 1 waived (m07) | `make mutants` |
 | clock on ASAP7, slow corner, whole block before placement | 575 MHz | met on the fourth run, on the RTL of this landing: 1,647,269 cells, 240,635 µm², 248 macros, worst setup slack +217.2 ps (inside a variable-node bank), inputs +336.6 ps, outputs +614.6 ps, hold +48.8 ps | `make synth` |
-| layout at 575 MHz, WC and BC corners | routed, no DRC, no negative slack | not met: 7 of the 9 runs clean, 0 unrouted nets and 0 DRC each, setup and hold at WC / BC: register file (`csr`, 64 lanes, 2,892 cells: setup +414.0 / +567.3 ps, hold +7.6 / +43.4 ps), check-node array (`cn_array`, 2 lanes, 13,937 cells: setup +260.6 / +807.5 ps, hold +24.5 / +30.2 ps), controller (`iter_ctrl`, 64 lanes, 16,858 cells: setup +59.2 / +402.7 ps, hold +23.5 / +40.0 ps), message store (`msg_store`, 2 lanes, 16,084 cells: setup +277.2 / +506.1 ps, hold +35.9 / +40.9 ps), stream units (`stream`, 2 lanes, 11,192 cells: setup +91.2 / +432.3 ps, hold +26.9 / +41.2 ps) and variable-node array (`vn_array`, 1 lane, 21,313 cells: setup +295.1 / +552.1 ps, hold +30.0 / +40.1 ps). The front end's `window_stream` (2 lanes, 9,567 cells) is clean: setup +37.3 / +390.1 ps, hold +92.5 / +14.2 ps. `bank_load` was stopped in detailed routing (after global routing setup +9.9 ps at WC, hold -34.4 ps at BC on one macro read address), and `window_csr` (44,124 cells) was not started. The figures are those `make pnr-report` printed when each run finished, and runs made before its current script (`cn_array`, `iter_ctrl`, `msg_store`) must be made again before it reads them (see `syn/README.rst`) | `make pnr` |
+| layout at 575 MHz, WC and BC corners | routed, no DRC, no negative slack | not met: 8 of the 9 runs clean, 0 unrouted nets and 0 DRC each, setup and hold at WC / BC: register file (`csr`, 64 lanes, 2,892 cells: setup +414.0 / +567.3 ps, hold +7.6 / +43.4 ps), check-node array (`cn_array`, 2 lanes, 13,937 cells: setup +260.6 / +807.5 ps, hold +24.5 / +30.2 ps), controller (`iter_ctrl`, 64 lanes, 16,858 cells: setup +59.2 / +402.7 ps, hold +23.5 / +40.0 ps), message store (`msg_store`, 2 lanes, 16,084 cells: setup +277.2 / +506.1 ps, hold +35.9 / +40.9 ps), stream units (`stream`, 2 lanes, 11,192 cells: setup +91.2 / +432.3 ps, hold +26.9 / +41.2 ps) and variable-node array (`vn_array`, 1 lane, 21,313 cells: setup +295.1 / +552.1 ps, hold +30.0 / +40.1 ps). The front end's `window_stream` (2 lanes, 9,567 cells) is clean: setup +37.3 / +390.1 ps, hold +92.5 / +14.2 ps. `bank_load` was stopped in detailed routing (after global routing setup +9.9 ps at WC, hold -34.4 ps at BC on one macro read address). The front end's `window_csr` (64 lanes, 5,701 cells with 2 register-file macros) is clean: setup +372.7 / +526.1 ps, hold +100.1 / +20.2 ps. The figures are those `make pnr-report` printed when each run finished, and runs made before its current script (`cn_array`, `iter_ctrl`, `msg_store`) must be made again before it reads them (see `syn/README.rst`) | `make pnr` |
 | gate-level check of the top level, from X in Icarus | passes one test, control outputs known after reset | passes at 2 lanes: 129,912-cell netlist with 40 register-file macros, 1,583 cycles from X, 6,183 checks against the model, every control output and register known after reset | `make gate` |
 
 The accuracy figure comes from the reference model, which the RTL matches bit for bit in every
@@ -147,8 +147,8 @@ front end's gate-level check.
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | syndrome and commit packets against the transaction-level model | match | 39 passed, 0 failed in the window runner, both plain and instrumented: the model's 120 tests, 35 cases on the 64-lane build, one on a 2-lane build and the two joined cases. Every packet of every case is compared, and every read of a status bit or counter where the specification fixes its value | `make test` |
-| front end joined to `cbp_top`, commits against the model with the decoder's bit-exact model in the loop | match, every correction within BUDGET, `s_cor_tready` never low | `joined_decoder` (10 memory experiments on the toric window codes at p = 1 %, 107 corrections, longest 951 cycles) and `joined_wr1` (an X window cut off at the deadline with an all-zero Z window behind it, 96-entry tables, longest correction 1,103 cycles) pass | `make test` |
-| line and branch coverage of the front end's shipped RTL | 90 % each, every cover point hit | lines 99.3 % (727 of 732), branches 99.1 % (318 of 321), 55 of 55 cover points, two state-machine default arms excluded | `make coverage` |
+| front end joined to `cbp_top`, commits against the model with the decoder's bit-exact model in the loop | match, every correction within BUDGET, `s_cor_tready` never low | `joined_decoder` (10 memory experiments on the toric window codes at p = 1 %, 107 corrections, longest 950 cycles) and `joined_wr1` (an X window cut off at the deadline with an all-zero Z window behind it, 96-entry tables, longest correction 1,103 cycles) pass | `make test` |
+| line and branch coverage of the front end's shipped RTL | 90 % each, every cover point hit | lines 99.1 % (759 of 766), branches 99.1 % (337 of 340), 55 of 55 cover points, two state-machine default arms excluded | `make coverage` |
 | antecedents of the front end's checkers, a cover next to every implication | every cover hit or waived with its reason | 107 of 110 hit, 3 waived (unreachable), 0 never hit, 0 implications without a cover, over 120 assertions with 98 implications | `make coverage` |
 | planted faults against the checkers' assertions, on scratch copies of the RTL | reported | 31 of 34 rows caught. Missed: f20 and f22 (first tries) and f33, so `a_read_not_updated` has never been seen to fire | `make window-faults` |
 | SymbiYosys proofs at 2 lanes, W up to 3 (commit order and one packet per window, ring writes, `s_cor_tready`, commit latency) | all pass | 4 of 4 pass, unbounded by k-induction | `make formal` |
@@ -156,9 +156,7 @@ front end's gate-level check.
 | logical failures of windowed decoding against a decode of each whole experiment, float64 decoder on both, toric window codes | reported, windowed not far above whole-history | 1,000 memory experiments at each rate: 186 against 174 at p = 1 %, 49 against 45 at p = 0.5 % | `make window-history` |
 | one round every 575 cycles with every decode at the deadline, 96-entry tables, `W · RB = 12` | no stall with `C = 3` | no stall cycle with `C = 3`, stalls counted and every commit exact with `C = 1` (`wr2_rate_c3`, `wr2_rate_c1`) | `make test` |
 | mutant table, 30 one-line faults on copies of the RTL | every fault caught or proved equivalent, at most two waived | 28 caught, 2 proved equivalent, 0 waived | `make mutants` |
-| clock on ASAP7, slow corner, before placement | 575 MHz | met: 138,658 cells, 17,600 µm², worst setup slack +269.8 ps (register to register, the ring's admission path), from inputs +483.8 ps, to outputs +271.6 ps, hold +53.5 ps | `make synth-window` |
-| gate-level check, from X in Icarus | passes one test, control outputs known after reset | passes at 2 lanes: 52,537-cell netlist, case `random_two_type_31_lanes2` in 10,681 cycles from X, 46,314 checks against the case, every control output and register known after reset | `make gate-window` |
-| layout at 575 MHz, WC and BC corners | routed, no DRC, no negative slack | not met: `window_stream` (2 lanes, 9,567 cells) is clean, 0 unrouted nets, 0 DRC, setup +37.3 / +390.1 ps and hold +92.5 / +14.2 ps at WC / BC. `window_csr` was not laid out | `make pnr` |
-
-The front end does not pass `make pnr` yet, because `window_csr` has only been synthesized (see [doc/known_issues.rst](doc/known_issues.rst)).
+| clock on ASAP7, slow corner, before placement | 575 MHz | met: 99,930 cells with 2 register-file macros (the commit tables), 13,448 µm², worst setup slack +176.6 ps (register to register, from the commit engine into a ring row through the intake's admission), from inputs +491.7 ps, to outputs +235.9 ps, hold +53.6 ps | `make synth-window` |
+| gate-level check, from X in Icarus | passes one test, control outputs known after reset | fails: on the 2-lane netlist (13,675 cells, 2 register-file macros), case `random_two_type_31_lanes2`, every control output is known after reset, but `ROUND_NEXT` reads `00X00000` at cycle 48 (2 errors in 46,618 checks). The X is the cell models' view of a reset that ABC merged into the intake's `round_next` increment logic, not a missing reset ([doc/known_issues.rst](doc/known_issues.rst)) | `make gate-window` |
+| layout at 575 MHz, WC and BC corners | routed, no DRC, no negative slack | met by both runs, 0 unrouted nets and 0 DRC each, setup and hold at WC / BC: `window_stream` (2 lanes, 9,567 cells: setup +37.3 / +390.1 ps, hold +92.5 / +14.2 ps) and `window_csr` (64 lanes, 5,701 cells with the 2 table macros: setup +372.7 / +526.1 ps, hold +100.1 / +20.2 ps) | `make pnr` |
 
