@@ -255,3 +255,44 @@ and are part of ``doc/window_interface.rst``. The tests are the cases in
      - A correction that matches a later window in flight commits the older ones as lost and is
        then applied.
      - ``wr6_dropped_correction`` (exactly one window lost each time)
+
+Commit tables on macros
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Moving the commit tables from flops onto two register-file macros changed the register file's
+read and write paths, so the change was read again against the specification before it
+landed. The macros have no reset and take a cycle to read, which raised the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - WR-7
+     - A table word is read in the cycle it is written, by a register read on the host copy or
+       by the commit walk on the port copy, and the macro returns the old word, the new one or
+       neither.
+     - serious
+     - A write waits a cycle for a table read, no read address is accepted while a write fires,
+       and the port copy is written only while the block is disabled and idle.
+     - ``a_table_write_alone`` in ``cbp_window_csr_chk``, ``table_strobes`` and the
+       ``tables_*`` cases (reads along with writes around ENABLE and during the walk)
+   * - WR-8
+     - After reset, an entry never written reads as the macro's old contents, and a strobed
+       write to such a word merges with them.
+     - serious
+     - A flag per word, cleared by reset, marks the words written since. A word without it reads
+       0 and a strobed write merges with zeros.
+     - ``table_strobes`` (an enable after reset finds the all-zero entries) and
+       ``tables_strobes`` (strobed writes over stale contents after a reset)
+   * - WR-9
+     - A read at an offset inside a table page that is not a multiple of 4 takes the table path
+       and is answered OKAY with the entry, where the specification asks for SLVERR and 0.
+       Found in review of the change by ``tables_address_map``.
+     - minor
+     - The table read path also needs the two low address bits clear.
+     - ``tables_address_map``
