@@ -10,6 +10,7 @@ import re
 import signal
 import subprocess
 import sys
+import traceback
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -217,21 +218,53 @@ def build_tb(build, jobs):
     return obj / "Vtb_top", ""
 
 
-def generate_cases(build, patterns):
-    out = BUILD / "cases" / build
-    log = BUILD / "tb" / "logs" / f"cases_{build}.log"
-    command = [sys.executable, "-m", "dv.model.cases", "--out", str(out.relative_to(ROOT)),
-               "--build", build]
-    if patterns:
-        command += ["--only", ",".join(patterns)]
-    code, output = run(command, log, GENERATE_TIMEOUT)
-    if code != 0:
-        return None, f"case generation failed: exit {code}: {last_error(output)}"
-    cases = sorted(path for path in out.iterdir() if (path / "host.txt").exists()
-                   and (not patterns or any(fnmatch.fnmatch(path.name, p) for p in patterns)))
-    if not cases and not patterns:
-        return None, "case generation wrote no case"
-    return cases, ""
+def generate_cases(builds, patterns):
+    """Writes the cases of every build in one process, so that the model's code and layout caches
+    serve both builds. Returns {build: (cases, error)}."""
+    log = BUILD / "tb" / "logs" / "cases.log"
+    command = [sys.executable, str(Path(__file__).resolve()), "--write-cases",
+               str((BUILD / "cases").relative_to(ROOT)), "--builds", " ".join(builds),
+               "--cases", ",".join(patterns)]
+    code, output = run(command, log, GENERATE_TIMEOUT * len(builds))
+    done = set(re.findall(r"^cases (\S+): written$", output, re.MULTILINE))
+    generated = {}
+    for build in builds:
+        if build not in done:
+            generated[build] = (None, f"case generation failed: exit {code}: {last_error(output)}")
+            continue
+        out = BUILD / "cases" / build
+        cases = sorted(path for path in out.iterdir() if (path / "host.txt").exists()
+                       and (not patterns or any(fnmatch.fnmatch(path.name, p) for p in patterns)))
+        if not cases and not patterns:
+            generated[build] = (None, "case generation wrote no case")
+            continue
+        generated[build] = (cases, "")
+    return generated
+
+
+def write_cases(out, builds, patterns):
+    """Child process of generate_cases. A build whose generation fails does not stop the next."""
+    sys.path.insert(0, str(ROOT))
+    from dv.model import cases as case_model  # pylint: disable=import-outside-toplevel
+    failed = False
+    for build in builds:
+        argv = ["--out", str(Path(out) / build), "--build", build]
+        if patterns:
+            argv += ["--only", ",".join(patterns)]
+        try:
+            case_model.main(argv)
+        except SystemExit as stop:
+            if stop.code not in (None, 0):
+                print(f"cases {build}: failed: {stop.code}", flush=True)
+                failed = True
+                continue
+        except Exception:  # pylint: disable=broad-except
+            traceback.print_exc()
+            print(f"cases {build}: failed with an exception", flush=True)
+            failed = True
+            continue
+        print(f"cases {build}: written", flush=True)
+    return 1 if failed else 0
 
 
 def settings_seed(case):
@@ -292,7 +325,11 @@ def main():
                         help="skip the model tests and the unit testbenches")
     parser.add_argument("--coverage", action="store_true",
                         help="instrumented build in build/cov with line, branch and cover data")
+    parser.add_argument("--write-cases", metavar="FOLDER", help=argparse.SUPPRESS)
     args = parser.parse_args()
+    patterns = [p for p in args.cases.split(",") if p]
+    if args.write_cases:
+        return write_cases(args.write_cases, args.builds.split(), patterns)
     global BUILD, COVERAGE
     COVERAGE = args.coverage
     if COVERAGE:
@@ -301,7 +338,6 @@ def main():
         # the instrumented constructors compile far slower than the plain build
         global BUILD_TIMEOUT
         BUILD_TIMEOUT *= 2
-    patterns = [p for p in args.cases.split(",") if p]
     full = not patterns and not args.no_units and sorted(args.builds.split()) == sorted(BUILD_PARAMS)
     if COVERAGE and full:
         # stale data of an earlier run must not count
@@ -320,13 +356,10 @@ def main():
     unit_jobs = 2
     build_jobs = max(1, args.jobs // len(builds))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        # The testbench builds and the case generation are the long poles, so they start
-        # first and the first build's cases can run while the second build compiles
-        binaries = {}
-        generated = {}
-        for build in builds:
-            binaries[build] = pool.submit(build_tb, build, build_jobs)
-            generated[build] = pool.submit(generate_cases, build, patterns)
+        # The case generation and the testbench builds are the long poles, so they start first
+        # and the first build's cases can run while the second build compiles
+        generated = pool.submit(generate_cases, builds, patterns)
+        binaries = {build: pool.submit(build_tb, build, build_jobs) for build in builds}
         checks = []
         if not args.no_units:
             checks = [pool.submit(pytest_model)]
@@ -337,7 +370,7 @@ def main():
             binary, build_error = binaries[build].result()
             if binary is not None and binary.exists():
                 stamps[build] = str(binary.stat().st_mtime_ns)
-            cases, case_error = generated[build].result()
+            cases, case_error = generated.result()[build]
             if binary is None or cases is None:
                 results.append(Result(f"{build}", False, build_error or case_error))
                 print(results[-1].line(), flush=True)
