@@ -40,6 +40,12 @@ RUN_TIMEOUT = 900
 QUICK_COMPILE = ["-CFLAGS", "-O0", "-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS", "OPT_SLOW=-O0",
                  "-MAKEFLAGS", "OPT_GLOBAL=-O0"]
 
+# A mutant changes one or two of Verilator's C++ files, so the others come from ccache when the
+# output is grouped into a fixed number of files. The precompiled header is left out because gcc
+# writes it differently on every compile, and ccache would then miss every file that includes it.
+CACHED_COMPILE = ["--output-groups", "12", "-MAKEFLAGS", "VK_PCH_I_FAST=", "-MAKEFLAGS",
+                  "VK_PCH_I_SLOW="]
+
 
 class Outcome:
     def __init__(self, row, status, detail=""):
@@ -147,7 +153,7 @@ def apply_mutant_dry(row):
 
 def build_command(kind, name, obj, jobs):
     verilator = window_runner().VERILATOR if kind == "window" else run_tests.VERILATOR
-    command = verilator + ([] if OPTIMIZE else QUICK_COMPILE) + [
+    command = verilator + ([] if OPTIMIZE else QUICK_COMPILE) + CACHED_COMPILE + [
         "--build-jobs", str(jobs), "-Mdir", str(obj)]
     if kind == "unit":
         bind = obj.parent / "watchdog_bind.sv"
