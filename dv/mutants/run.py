@@ -41,10 +41,10 @@ QUICK_COMPILE = ["-CFLAGS", "-O0", "-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS", "
                  "-MAKEFLAGS", "OPT_GLOBAL=-O0"]
 
 # A mutant changes one or two of Verilator's C++ files, so the others come from ccache when the
-# output is grouped into a fixed number of files. The precompiled header is left out because gcc
-# writes it differently on every compile, and ccache would then miss every file that includes it.
-CACHED_COMPILE = ["--output-groups", "12", "-MAKEFLAGS", "VK_PCH_I_FAST=", "-MAKEFLAGS",
-                  "VK_PCH_I_SLOW="]
+# output is grouped into a fixed number of files. gcc writes a different precompiled header on
+# every compile, but the header comes from ccache too once one build has made it, and the files
+# that include it then match the cache again.
+CACHED_COMPILE = ["--output-groups", "12"]
 
 
 class Outcome:

@@ -68,7 +68,8 @@ as its reference instead of building the unmodified testbench again.
 `python3 dv/run_tests.py --cases <names>` runs selected cases. `doc/testplan.rst` (Running)
 lists what runs on which build. Verilator 5, slang, Verible, Yosys with read_slang, SymbiYosys and eqy with yices and
 bitwuzla, ccache, Python 3 with NumPy, galois and pytest are needed, and `.ci/run` installs what apt and
-pip provide and runs the same command.
+pip provide and runs the same targets, with lint, elaboration and proofs first and two of
+them at a time, because each of their steps is a single process.
 
 The last `.ci/run` with the cores limited to two (`taskset -c 0,1`, with layout runs on the other
 cores) took 42 minutes for lint and the tests of both blocks (instrumented), and 8 more for
