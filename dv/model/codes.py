@@ -1,5 +1,7 @@
 """Quasi-cyclic codes for the test suite, built over GF(2) with galois."""
 
+import copy
+import functools
 from dataclasses import dataclass, field
 
 import galois
@@ -232,10 +234,17 @@ BASE_CODES = {
 }
 
 
+@functools.lru_cache(maxsize=None)
+def _analysed(name, logicals):
+    return CSS_CODES[name]().analyse(logicals=logicals)
+
+
 def get_code(name, logicals=False):
     """Return (slot 0 matrix, slot 1 matrix, CssCode or None) for a code name."""
     if name in CSS_CODES:
-        css = CSS_CODES[name]().analyse(logicals=logicals)
+        # The rank analysis of gb_max takes seconds, and case generation asks for a code once per
+        # table. Every caller gets its own copy, so a change to one cannot reach the next caller.
+        css = copy.deepcopy(_analysed(name, logicals))
         return css.hx, css.hz, css
     base = BASE_CODES[name]()
     return base, base, None
