@@ -453,30 +453,33 @@ def main():
         results.append(Result("window/cases", False, f"no case in {args.case_dir}"))
         print(results[-1].line(), flush=True)
 
-    if not args.no_pytest:
-        results.append(pytest_model(out))
-        print(results[-1].line(), flush=True)
-
-    # Builds one after the other, each with every job, then the cases in parallel
+    # The builds run one after the other, each with every job. The model's tests run beside the
+    # first build and a build's cases start as soon as it is done, to fill the single-threaded
+    # stretches of the next build (Verilator's own pass and the link).
     jobs = max(1, args.jobs)
     selected = {build: [(c, p) for c, p in cases
                         if c.get("kind", "standalone") == BUILDS[build]["kind"]
                         and int(c.get("lanes", 64)) <= BUILDS[build]["lanes"]]
                 for build in builds}
-    binaries = {build: build_tb(out, build, jobs, args.coverage) for build in builds
-                if selected[build]}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        checks = [] if args.no_pytest else [pool.submit(pytest_model, out)]
+        broken = []
         runs = []
         for build in builds:
-            if build not in binaries:
+            if not selected[build]:
                 continue
-            binary, error = binaries[build]
+            binary, error = build_tb(out, build, jobs, args.coverage)
             if binary is None:
-                results.append(Result(f"window/{build}", False, error))
-                print(results[-1].line(), flush=True)
+                broken.append(Result(f"window/{build}", False, error))
                 continue
             runs += [pool.submit(run_case, out, binary, build, c, p, args.coverage)
                      for c, p in selected[build]]
+        for future in checks:
+            results.append(future.result())
+            print(results[-1].line(), flush=True)
+        for result in broken:
+            results.append(result)
+            print(results[-1].line(), flush=True)
         for future in runs:
             results.append(future.result())
             print(results[-1].line(), flush=True)
