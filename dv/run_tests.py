@@ -27,6 +27,9 @@ VERILATOR = [
     # The construction code of the covergroups is huge and runs once, so it is compiled at -O0
     "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_GLOBAL=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0",
 ]
+# These two unit testbenches run for seconds but take minutes to compile, so their C++ is built
+# at -O0. The vn_array testbench would run longer at -O0 than its build saves.
+QUICK_UNITS = ("rotator", "cn_array")
 BUILD_TIMEOUT = 2400
 GENERATE_TIMEOUT = 1800
 CASE_TIMEOUT = 600
@@ -190,7 +193,11 @@ def unit_test(unit, jobs):
     obj = BUILD / "tb" / "unit" / unit
     obj.mkdir(parents=True, exist_ok=True)
     log = BUILD / "tb" / "logs" / f"unit_{unit}_build.log"
-    code, output = run(VERILATOR + ["--build-jobs", str(jobs), "-Mdir", str(obj), "--top-module",
+    verilator = VERILATOR
+    if unit in QUICK_UNITS:
+        quick = {"OPT_FAST=-O1": "OPT_FAST=-O0", "OPT_GLOBAL=-O1": "OPT_GLOBAL=-O0"}
+        verilator = [quick.get(arg, arg) for arg in VERILATOR]
+    code, output = run(verilator + ["--build-jobs", str(jobs), "-Mdir", str(obj), "--top-module",
                                     f"tb_{unit}", "-f", str(files.relative_to(ROOT))], log,
                        BUILD_TIMEOUT)
     if code != 0:
