@@ -592,7 +592,8 @@ machine has cores. The table shows what runs where.
      - ``pytest dv/model``, once
    * - unit testbenches
      - ``make test``
-     - ``rotator`` and ``cn_array``, once, instrumented
+     - ``rotator``, ``cn_array`` and ``vn_array``, once, instrumented. The first two are
+       compiled at ``-O0`` because their builds take far longer than their runs
    * - directed cases
      - ``make test``
      - the builds of each definition, instrumented: both builds, or the default build alone
@@ -608,7 +609,7 @@ machine has cores. The table shows what runs where.
      - Yosys on the default and minimal builds
    * - proofs
      - ``make formal``
-     - the four proofs of ``doc/formal.rst``, one after the other
+     - the four proofs of ``doc/formal.rst``, two at a time in ``.ci/run``
    * - mutants
      - ``make mutants``
      - every row of ``dv/mutants/table.tsv`` on the default build (unit rows on their unit
