@@ -237,7 +237,10 @@ def generate_cases(builds, patterns):
     generated = {}
     for build in builds:
         if build not in done:
-            generated[build] = (None, f"case generation failed: exit {code}: {last_error(output)}")
+            # The lines of both builds share one log, so the build's own failure line is reported
+            own = re.findall(rf"^cases {build}: failed.*$", output, re.MULTILINE)
+            reason = own[-1] if own else last_error(output)
+            generated[build] = (None, f"case generation failed: exit {code}: {reason}")
             continue
         out = BUILD / "cases" / build
         cases = sorted(path for path in out.iterdir() if (path / "host.txt").exists()
@@ -265,9 +268,9 @@ def write_cases(out, builds, patterns):
                 print(f"cases {build}: failed: {stop.code}", flush=True)
                 failed = True
                 continue
-        except Exception:  # pylint: disable=broad-except
+        except Exception as error:  # pylint: disable=broad-except
             traceback.print_exc()
-            print(f"cases {build}: failed with an exception", flush=True)
+            print(f"cases {build}: failed: {error!r}", flush=True)
             failed = True
             continue
         print(f"cases {build}: written", flush=True)
