@@ -71,15 +71,35 @@ bitwuzla, ccache, Python 3 with NumPy, galois and pytest are needed, and `.ci/ru
 pip provide and runs the same targets, with lint, elaboration and proofs first and two of
 them at a time, because each of their steps is a single process.
 
-The last `.ci/run` with the cores limited to two (`taskset -c 0,1`, with layout runs on the
-other cores) took 42 minutes for lint and the tests of both blocks (instrumented), and 8 more
-for elaboration, coverage and the eight proofs. The decoder's mutant table ended 1 h 26 min
-after the start (24 killed, 6 proved equivalent or waived), and the front end's table was
-running when this was written, so the whole run is expected to take about 1 h 35 min, more than
-three times the half hour we aim at. The mutant builds are the largest part. Splitting
-Verilator's C++ output into a fixed number of files lets ccache reuse the files that a mutant
-does not touch, which took the decoder's table from about 86 to 57 CPU minutes in a separate
-measurement, but that change is not in this landing.
+The targets of `.ci/run` were last timed one by one on two cores, lint, elaboration and proofs
+as `.ci/run` runs them, with `taskset -c 6,7 /usr/bin/time make -k -j2 --output-sync=target
+BUILDS="default minimal" <target>`, and the mutants with `taskset -c 6,7 /usr/bin/time make
+mutants`. Other jobs shared those two cores during the measurement, so the wall times are
+well above what a machine of its own gives, and the CPU time (user and system) is the steadier
+figure.
+
+| target | wall time | CPU time | result |
+| --- | --- | --- | --- |
+| `make lint` | 3 min 22 s | 2 min 8 s | pass |
+| `make elab` | 8 min 4 s | 2 min 44 s | pass |
+| `make formal` | 13 min 19 s | 3 min 0 s | 6 of 8 proofs pass, `steps` and `window_ring` stopped at their time-outs. Run again as `make -j2 formal-steps formal-window_ring`, both pass in 3 min 16 s (2 min 24 s of CPU) |
+| `make mutants` | not finished | not taken | after 58 min, 26 of the decoder's 30 rows had ended (20 killed, 5 proved equivalent, m07 waived), each as in the table's last full run, and the front end's table had not started |
+
+The mutant run started from an empty ccache and without the results of `make test`, so it built
+and ran its own references. Test runs of selected cases and the proof run above shared its two
+cores for its first 50 minutes. Note that the SymbiYosys time-outs count wall time, so a proof
+that gets too little of a loaded machine fails the target, as `steps` and `window_ring` did in this measurement. `make test` and
+`make coverage` were not timed on their own here, and the time of the whole `.ci/run` is taken
+on main. The last whole run measured there, with the cores limited to two (`taskset -c 0,1`,
+with layout runs on the other cores), came before the changes of this paragraph. It took
+42 minutes for lint and the tests of both blocks (instrumented) and 8 more for elaboration,
+coverage and the eight proofs, and the decoder's mutant table ended 1 h 26 min after the start
+(24 killed, 6 proved equivalent or waived). The front end's table was still running when that
+figure was written down, so that run's total of about 1 h 35 min is an estimate, more than three
+times the half hour we aim at. Since then lint, elaboration and proofs run two at a time, one
+model process writes the cases of both builds, the window runner starts each build's cases as
+soon as it is built, and the mutant builds split Verilator's C++ output into a fixed number of
+files so that ccache can reuse the files a mutant does not touch.
 
 `make synth` (full block), `make synth-unit UNIT=<unit>`, `make synth-window`, `make pnr`,
 `make gate` and `make gate-window` run the OpenROAD flow on ASAP7 outside CI and are described
