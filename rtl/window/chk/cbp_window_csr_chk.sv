@@ -435,11 +435,15 @@ module cbp_window_csr_chk
       modes
   ) || !$stable(
       table_len
-  ) || !$stable(
-      entries
   ));
+  a_table_write_class_antecedent :
+  cover property (disable iff (!rst_n) table_we);
   a_geometry_frozen_antecedent :
   cover property (disable iff (!rst_n) enabled || checking);
+  a_table_frozen_antecedent :
+  cover property (disable iff (!rst_n) enabled || checking);
+  a_table_write_alone_antecedent :
+  cover property (disable iff (!rst_n) table_we);
   a_enable_after_check_antecedent :
   cover property (disable iff (!settled) $rose(enabled));
   a_check_outcome_antecedent :
@@ -448,6 +452,8 @@ module cbp_window_csr_chk
   cover property (disable iff (!settled) $fell(checking) && !enabled && !$past(disable_now));
   a_port_free_in_check_antecedent :
   cover property (disable iff (!rst_n) checking && check_idle_seen);
+  a_table_read_back_antecedent :
+  cover property (disable iff (!rst_n) rvalid && table_entry_at(read_addr));
   a_table_read_antecedent :
   cover property (disable iff (!rst_n) table_re);
 
