@@ -486,13 +486,13 @@ some index reached it.
      - 6
      - 6
    * - ``cbp_window_csr_chk``
+     - 41
      - 37
-     - 33
-     - 42
+     - 46
    * - total
-     - 120
-     - 98
-     - 110
+     - 124
+     - 102
+     - 114
 
 ``make coverage`` reports the covers of the checkers in a section of their own after the test
 plan's cover points (``dv/cov/window_antecedents.py``). It fails when an implication has no
