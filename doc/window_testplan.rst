@@ -500,7 +500,7 @@ cover in the data, when a cover is never hit and not waived, and when a waiver m
 or its cover was hit. A waiver in ``dv/cov/window_antecedent_waivers.txt`` gives the reason why
 no case can reach the antecedent.
 
-``make coverage`` hit 107 of the 110 covers in the instrumented window suite (38 runs), and the
+``make coverage`` hit 111 of the 114 covers in the instrumented window suite (39 runs), and the
 other three are waived, so no cover is left unhit. The figures of the last run are these:
 
 .. list-table::
@@ -510,7 +510,7 @@ other three are waived, so no cover is left unhit. The figures of the last run a
    * - figure
      - measured
    * - antecedent covers hit
-     - 107 of 110
+     - 111 of 114
    * - antecedent covers waived
      - 3
    * - antecedent covers never hit and not waived

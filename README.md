@@ -167,10 +167,10 @@ front end's gate-level check.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| syndrome and commit packets against the transaction-level model | match | 39 passed, 0 failed in the window runner, both plain and instrumented: the model's 120 tests, 35 cases on the 64-lane build, one on a 2-lane build and the two joined cases. Every packet of every case is compared, and every read of a status bit or counter where the specification fixes its value | `make test` |
+| syndrome and commit packets against the transaction-level model | match | 40 passed, 0 failed in the window runner, instrumented: the model's 121 tests, 36 cases on the 64-lane build, one on a 2-lane build and the two joined cases. Every packet of every case is compared, and every read of a status bit or counter where the specification fixes its value | `make test` |
 | front end joined to `cbp_top`, commits against the model with the decoder's bit-exact model in the loop | match, every correction within BUDGET, `s_cor_tready` never low | `joined_decoder` (10 memory experiments on the toric window codes at p = 1 %, 107 corrections, longest 950 cycles) and `joined_wr1` (an X window cut off at the deadline with an all-zero Z window behind it, 96-entry tables, longest correction 1,103 cycles) pass | `make test` |
 | line and branch coverage of the front end's shipped RTL | 90 % each, every cover point hit | lines 99.1 % (759 of 766), branches 99.1 % (337 of 340), 55 of 55 cover points, two state-machine default arms excluded | `make coverage` |
-| antecedents of the front end's checkers, a cover next to every implication | every cover hit or waived with its reason | 107 of 110 hit, 3 waived (unreachable), 0 never hit, 0 implications without a cover, over 120 assertions with 98 implications | `make coverage` |
+| antecedents of the front end's checkers, a cover next to every implication | every cover hit or waived with its reason | 111 of 114 hit, 3 waived (unreachable), 0 never hit, 0 implications without a cover, over 124 assertions with 102 implications | `make coverage` |
 | planted faults against the checkers' assertions, on scratch copies of the RTL | reported | 31 of 34 rows caught. Missed: f20 and f22 (first tries) and f33, so `a_read_not_updated` has never been seen to fire | `make window-faults` |
 | SymbiYosys proofs at 2 lanes, W up to 3 (commit order and one packet per window, ring writes, `s_cor_tready`, commit latency) | all pass | 4 of 4 pass, unbounded by k-induction | `make formal` |
 | logical failures of the joined run | reported | 3 of 10 experiments in `joined_decoder` and 1 of 4 in `joined_wr1`, both of type Z, as the model scores them | `make test` |
