@@ -70,6 +70,10 @@ the assertion, written as ``<checker>.<assertion>`` in double back quotes, in th
 and the reason in the second. The report reads the rows from here and fails on a name in this
 section without a row and a reason. The list is empty.
 
+The last ``make coverage`` hit all 160 antecedents of the 186 assertions in ``rtl/chk/`` over
+133 runs (74 default cases, 56 minimal cases and the three unit testbenches), so no row is
+needed.
+
 The host of the other cases waits for each response before its next request and takes every
 write response at once. The register port drops ``awready`` and ``wready`` while ``bvalid``
 is held and ``arready`` while ``rvalid`` is held, so ``register_overlap`` holds back the first

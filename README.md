@@ -116,7 +116,7 @@ measured it.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| top-level cases, unit testbenches and model tests | all pass | 132 passed, 0 failed in the last instrumented run, with the cores limited to two (model tests, three unit testbenches, 73 cases on the default build and 55 on the minimal build, each soak case on one build) | `make test` |
+| top-level cases, unit testbenches and model tests | all pass | 134 passed, 0 failed in the last instrumented run, with the cores limited to two (model tests, three unit testbenches, 74 cases on the default build and 56 on the minimal build, each soak case on one build) | `make test` |
 | hard decisions, corrections, status and export against the bit-exact model | match at every iteration | every pass start, finalized hard decision, correction, status beat and export beat of every case is compared | `make test` |
 | converged corrections satisfy He = s | always | checked by the testbench on every converged correction | `make test` |
 | corrections in order, one per syndrome, own sequence number | always | checked on every correction; proved at small size (order and completeness) | `make test`, `make formal` |
@@ -125,6 +125,7 @@ measured it.
 | logical failures of the bit-exact model against the float64 model, 20,000 fixed-seed samples at 1 % | ratio at most 1.25 | 72 against 78, ratio 0.92 | `make accuracy` |
 | edge messages per cycle | 512 | 512 (8 message banks of 64 lanes); a check-node pass of the maximum code's 6,144 edges takes 12 beats when the ordering has no bank conflict | `make test` |
 | line and branch coverage of the shipped RTL, both builds | 90 % each, every cover point hit | lines 99.9 % (1,997 of 1,999), branches 99.9 % (773 of 774), 117 of 117 cover points hit. The CRC's constant function, which runs only at elaboration, is excluded | `make coverage` |
+| antecedents of the checkers, a cover next to every implication | every cover hit or listed with its reason | 160 of 160 hit over 186 assertions with 160 implications, none listed | `make coverage` |
 | SymbiYosys proofs (order and completeness, deadline decisions, step lengths, bank ownership) | all pass | 4 of 4 pass, the step proof bounded at 64 cycles | `make formal` |
 | mutant table, 30 one-line faults on copies of the RTL | every fault caught or proved equivalent, at most two waived | 24 caught, 5 proved equivalent, 1 waived (m07) | `make mutants` |
 | clock on ASAP7, slow corner, whole block before placement | 575 MHz | met on the fourth run, on the RTL of this landing: 1,647,269 cells, 240,635 µm², 248 macros, worst setup slack +217.2 ps (inside a variable-node bank), inputs +336.6 ps, outputs +614.6 ps, hold +48.8 ps | `make synth` |
