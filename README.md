@@ -71,35 +71,14 @@ bitwuzla, ccache, Python 3 with NumPy, galois and pytest are needed, and `.ci/ru
 pip provide and runs the same targets, with lint, elaboration and proofs first and two of
 them at a time, because each of their steps is a single process.
 
-The targets of `.ci/run` were last timed one by one on two cores, lint, elaboration and proofs
-as `.ci/run` runs them, with `taskset -c 6,7 /usr/bin/time make -k -j2 --output-sync=target
-BUILDS="default minimal" <target>`, and the mutants with `taskset -c 6,7 /usr/bin/time make
-mutants`. Other jobs shared those two cores during the measurement, so the wall times are
-well above what a machine of its own gives, and the CPU time (user and system) is the steadier
-figure.
-
-| target | wall time | CPU time | result |
-| --- | --- | --- | --- |
-| `make lint` | 3 min 22 s | 2 min 8 s | pass |
-| `make elab` | 8 min 4 s | 2 min 44 s | pass |
-| `make formal` | 13 min 19 s | 3 min 0 s | 6 of 8 proofs pass, `steps` and `window_ring` stopped at their time-outs. Run again as `make -j2 formal-steps formal-window_ring`, both pass in 3 min 16 s (2 min 24 s of CPU) |
-| `make mutants` | not finished | not taken | after 58 min, 26 of the decoder's 30 rows had ended (20 killed, 5 proved equivalent, m07 waived), each as in the table's last full run, and the front end's table had not started |
-
-The mutant run started from an empty ccache and without the results of `make test`, so it built
-and ran its own references. Test runs of selected cases and the proof run above shared its two
-cores for its first 50 minutes. Note that the SymbiYosys time-outs count wall time, so a proof
-that gets too little of a loaded machine fails the target, as `steps` and `window_ring` did in this measurement. `make test` and
-`make coverage` were not timed on their own here, and the time of the whole `.ci/run` is taken
-on main. The last whole run measured there, with the cores limited to two (`taskset -c 0,1`,
-with layout runs on the other cores), came before the changes of this paragraph. It took
-42 minutes for lint and the tests of both blocks (instrumented) and 8 more for elaboration,
-coverage and the eight proofs, and the decoder's mutant table ended 1 h 26 min after the start
-(24 killed, 6 proved equivalent or waived). The front end's table was still running when that
-figure was written down, so that run's total of about 1 h 35 min is an estimate, more than three
-times the half hour we aim at. Since then lint, elaboration and proofs run two at a time, one
-model process writes the cases of both builds, the window runner starts each build's cases as
-soon as it is built, and the mutant builds split Verilator's C++ output into a fixed number of
-files so that ccache can reuse the files a mutant does not touch.
+The last `.ci/run`, on a fresh clone with an empty HOME and the cores limited to two
+(`taskset -c 6,7 /usr/bin/time -v bash .ci/run`), passed in 1 h 17 min of wall time and
+149 CPU minutes, inside the 90 minutes a two-core machine may take. Lint, elaboration and the
+eight proofs took the first 6 minutes, the tests of both blocks (instrumented) and the coverage
+report ended after 45 minutes, and the two mutant tables (24 killed, 5 proved equivalent and
+m07 waived for the decoder, 28 killed and 2 proved equivalent for the front end) took the rest.
+Layout runs used other cores of the machine meanwhile. Note that the SymbiYosys time-outs
+count wall time, so a proof that gets too little of a loaded machine fails the target.
 
 `make synth` (full block), `make synth-unit UNIT=<unit>`, `make synth-window`, `make pnr`,
 `make gate` and `make gate-window` run the OpenROAD flow on ASAP7 outside CI and are described
@@ -180,5 +159,5 @@ front end's gate-level check.
 | mutant table, 30 one-line faults on copies of the RTL | every fault caught or proved equivalent, at most two waived | 28 caught, 2 proved equivalent, 0 waived | `make mutants` |
 | clock on ASAP7, slow corner, before placement | 575 MHz | met: 99,930 cells with 2 register-file macros (the commit tables), 13,448 µm², worst setup slack +176.6 ps (register to register, from the commit engine into a ring row through the intake's admission), from inputs +491.7 ps, to outputs +235.9 ps, hold +53.6 ps | `make synth-window` |
 | gate-level check, from X in Icarus | passes one test, control outputs known after reset | fails: on the 2-lane netlist (13,675 cells, 2 register-file macros), case `random_two_type_31_lanes2`, every control output is known after reset, but `ROUND_NEXT` reads `00X00000` at cycle 48 (2 errors in 46,618 checks). The X is the cell models' view of a reset that ABC merged into the intake's `round_next` increment logic, not a missing reset ([doc/known_issues.rst](doc/known_issues.rst)) | `make gate-window` |
-| layout at 575 MHz, WC and BC corners | routed, no DRC, no negative slack | met by both runs, 0 unrouted nets and 0 DRC each, setup and hold at WC / BC: `window_stream` (2 lanes, 9,567 cells: setup +37.3 / +390.1 ps, hold +92.5 / +14.2 ps) and `window_csr` (64 lanes, 5,701 cells with the 2 table macros: setup +372.7 / +526.1 ps, hold +100.1 / +20.2 ps) | `make pnr` |
+| layout at 575 MHz, WC and BC corners | routed, no DRC, no negative slack | met by both runs, 0 unrouted nets and 0 DRC each, setup and hold at WC / BC: `window_stream` (2 lanes, 9,784 cells: setup +73.6 / +413.4 ps, hold +90.6 / +14.3 ps) and `window_csr` (64 lanes, 5,701 cells with the 2 table macros: setup +372.7 / +526.1 ps, hold +100.1 / +20.2 ps) | `make pnr` |
 
