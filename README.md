@@ -75,7 +75,7 @@ The last `.ci/run`, on a fresh clone with an empty HOME and the cores limited to
 (`taskset -c 6,7 /usr/bin/time -v bash .ci/run`), passed in 1 h 17 min of wall time and
 149 CPU minutes, inside the 90 minutes a two-core machine may take. Lint, elaboration and the
 eight proofs took the first 6 minutes, the tests of both blocks (instrumented) and the coverage
-report ended after 45 minutes, and the two mutant tables (24 killed, 5 proved equivalent and
+report were done within 45 minutes, and the two mutant tables (24 killed, 5 proved equivalent and
 m07 waived for the decoder, 28 killed and 2 proved equivalent for the front end) took the rest.
 Layout runs used other cores of the machine meanwhile. Note that the SymbiYosys time-outs
 count wall time, so a proof that gets too little of a loaded machine fails the target.
