@@ -295,7 +295,7 @@ def run_case(binary, build, case):
                         f"+verilator+seed+{settings_seed(case)}"] + coverage_plusarg(name), log,
                        CASE_TIMEOUT)
     results = [line for line in output.splitlines() if line.startswith(f"{case.name}: ")]
-    latency = [line.split(": ", 1)[1] for line in results if "latency" in line]
+    latency = [line.split(": ", 1)[1] for line in results if "latency" in line.split(": ", 1)[1]]
     if code == 0 and results and results[-1].startswith(f"{case.name}: PASS"):
         detail = results[-1].split("PASS", 1)[1].strip()
         if latency:

@@ -238,10 +238,24 @@ module tb_top #(
     $display("%s: longest latency %0d cycles", tb_pkg::case_name, tb_pkg::max_latency);
     if (tb_pkg::converged_latency.size() > 0) begin
       tb_pkg::converged_latency.sort();
-      $display("%s: median converged latency %0.1f cycles over %0d corrections",
+      $display("%s: median converged latency %0.1f cycles over %0d corrections%s",
                tb_pkg::case_name, tb_pkg::median(tb_pkg::converged_latency),
-               tb_pkg::converged_latency.size());
+               tb_pkg::converged_latency.size(), (tb_pkg::tc != null && tb_pkg::tc.median_max > 0)
+               ? $sformatf(", limit %0d", tb_pkg::tc.median_max) : "");
     end
+
+    // Median latency target
+    if (tb_pkg::tc != null && tb_pkg::tc.median_max > 0) begin
+      if (tb_pkg::converged_latency.size() == 0) begin
+        tb_pkg::fail("no converged correction, so the median latency cannot be checked");
+      end else begin
+        tb_pkg::check(tb_pkg::median(tb_pkg::converged_latency) <= real'(tb_pkg::tc.median_max),
+                      $sformatf("median converged latency %0.1f cycles, above the limit of %0d",
+                                tb_pkg::median(tb_pkg::converged_latency),
+                                tb_pkg::tc.median_max));
+      end
+    end
+
     if (tb_pkg::errors == 0 && tb_pkg::tc.ok) begin
       $display("%s: PASS %0d checks", tb_pkg::case_name, tb_pkg::checks);
       $finish;

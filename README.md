@@ -106,7 +106,7 @@ measured it.
 | converged corrections satisfy He = s | always | checked by the testbench on every converged correction | `make test` |
 | corrections in order, one per syndrome, own sequence number | always | checked on every correction; proved at small size (order and completeness) | `make test`, `make formal` |
 | last correction beat after the last syndrome beat, never-converging decodes with every beat stalled, maximum code | at most 1,150 cycles | 1,120 cycles at most in `deadline_all_stall` (RTL simulation), the bound checked on every correction | `make test` |
-| median latency of converged decodes, maximum code (1,536 qubits), independent errors at 1 %, output ready held high | at most 350 cycles | 119 cycles over 60 decodes, RTL simulation (case `latency_max`) | `make test` |
+| median latency of converged decodes, maximum code (1,536 qubits), independent errors at 1 %, output ready held high | at most 350 cycles | 119 cycles over 60 decodes, RTL simulation (case `latency_max`, which checks the limit and fails above it) | `make test` |
 | logical failures of the bit-exact model against the float64 model, 20,000 fixed-seed samples at 1 % | ratio at most 1.25 | 72 against 78, ratio 0.92 | `make accuracy` |
 | edge messages per cycle | 512 | 512 (8 message banks of 64 lanes); a check-node pass of the maximum code's 6,144 edges takes 12 beats when the ordering has no bank conflict | `make test` |
 | line and branch coverage of the shipped RTL, both builds | 90 % each, every cover point hit | lines 99.9 % (1,997 of 1,999), branches 99.9 % (773 of 774), 117 of 117 cover points hit. The CRC's constant function, which runs only at elaboration, is excluded | `make coverage` |
