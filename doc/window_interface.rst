@@ -161,8 +161,9 @@ is its round 0. If its ``FIRST`` is clear it is still taken as a first round, an
 ``ERROR.NO_FIRST`` is set and ``CNT_NO_FIRST`` counts.
 
 A round with ``FIRST`` set that arrives while an experiment is open and no final round has been
-admitted closes that experiment as if its last admitted round were final. ``ERROR.NO_FINAL`` is
-set and ``CNT_NO_FINAL`` counts. The new round then waits like any round of a new experiment.
+admitted closes that experiment as if its last admitted round were final. Its detector rows
+stay as they were written, and ``FINAL_MASK`` does not apply to them. ``ERROR.NO_FINAL`` is set
+and ``CNT_NO_FINAL`` counts. The new round then waits like any round of a new experiment.
 The closing happens in the first cycle in which such a round is offered at a round boundary
 while the block is enabled, so a ``FIRST`` round offered while the block is disabled closes
 nothing until the block is enabled again. ``ERROR.NO_FIRST`` and ``CNT_NO_FIRST`` act at the first
@@ -200,6 +201,9 @@ when
 * no window of the type is in flight, and
 * rounds ``b`` to ``b + W − 1`` have been admitted, or the final round ``F`` has been admitted
   and ``b ≤ F``.
+
+A window is in flight from the cycle after its packet's last beat is accepted up to and including
+the cycle before its commit packet's first beat is offered on ``m_commit``.
 
 Let ``R = min(W, F − b + 1)`` when the final round is known and ``R = W`` otherwise, the number of
 real rounds of the window. The packet has 12 beats. Beat ``w · RB + j`` carries detector row
@@ -244,13 +248,28 @@ A taken correction is stored whole. At its ``tlast``, its window is committed as
 correction is not exactly 25 beats long (``ERROR.MALFORMED``) or its REJECTED bit is set
 (``ERROR.REJECTED``). Otherwise it is applied as below.
 
-Each window in flight has a timer that starts at its last syndrome beat. If no correction has been
-taken for the oldest window in flight that has none within ``TIMEOUT`` cycles of that beat, the
-window is committed as lost (``ERROR.TIMEOUT``, ``CNT_TIMEOUT``). A correction whose first beat is
-accepted exactly ``TIMEOUT`` cycles after the last syndrome beat is still taken. A correction that
-arrives after its window was lost matches no window and is drained. The timers and the post-reset
-drain compare with ``TIMEOUT`` as it reads in each cycle, so a write to it also applies to the
-windows already in flight and to a drain under way.
+Each window in flight has a timer that starts at its last syndrome beat, accepted in cycle ``s``. If
+no correction has been taken for the oldest window in flight that has none by cycle ``s + TIMEOUT``,
+the window is committed as lost in cycle ``s + TIMEOUT + 1`` (``ERROR.TIMEOUT``, ``CNT_TIMEOUT``). A
+correction whose first beat is accepted exactly ``TIMEOUT`` cycles after the last syndrome beat is
+still taken. A correction that arrives after its window was lost matches no window and is drained.
+
+The timer keeps running after the correction is taken. If the correction's ``tlast`` has not been
+accepted by cycle ``s + TIMEOUT + 24``, the window is committed as lost in cycle
+``s + TIMEOUT + 25`` (``ERROR.TIMEOUT``, ``CNT_TIMEOUT``), and the rest of the correction, from the
+beat accepted in that cycle up to and including the next ``tlast``, is drained without a flag or a
+count. A correction whose ``tlast`` is accepted exactly ``TIMEOUT + 24`` cycles after the last
+syndrome beat ends normally, so a correction taken at exactly ``TIMEOUT`` with 25 back-to-back
+beats is still applied. The rest ends only at a ``tlast``, so when the cut correction never gets
+one, the beats of the next correction are drained as its rest, whatever their sequence number, and
+the beat after that ``tlast`` is the first beat of a new correction.
+
+The timers and the post-reset drain compare with ``TIMEOUT`` as it reads in each cycle, so a write
+to it also applies to the windows already in flight and to a drain under way. While ``TIMEOUT`` is
+not written and ``m_commit_tready`` is held high, the first beat of the commit packet of a window
+lost at a time-out is offered no later than cycle ``s + TIMEOUT + LEN + (W − C) · RB + 48``, where
+``LEN`` and ``RB`` belong to the other type (both 0 when it is not decoded). When no older window is
+in flight and no commit packet is being sent, the first beat is offered three cycles after the loss.
 
 The time-out and the post-reset drain rely on the decoder's deadline. Because ``s_cor_tready`` stays
 high, the decoder ends every correction within its ``BUDGET`` cycles of the packet's last beat.
@@ -291,7 +310,7 @@ frame.
        ``q``, 0 to 23
    * - [31:21]
      - 
-     - zero
+     - unused, read 0, writes ignored
 
 An entry is in range when every field is within the limits above for the current geometry.
 
@@ -527,7 +546,8 @@ set from then until the first beat of the next experiment's first round. ``ROUND
 while no experiment is open, because the next round admitted will be round 0 of a new one. An
 event at the ports shows in its counter and ``ERROR`` bit for a read whose address is accepted two
 or more cycles after the transfer, so a read accepted in the cycle right after it can still
-return the value before it.
+return the value before it. A loss at a time-out shows in ``CNT_TIMEOUT`` and ``ERROR.TIMEOUT``
+for a read whose address is accepted in any later cycle than the loss.
 
 Enable and disable
 ~~~~~~~~~~~~~~~~~~
@@ -574,13 +594,15 @@ clears ENABLE.
 The decoder may not have been reset with the front end. It may hold part of a syndrome packet and
 still return corrections of windows sent before the reset, whose sequence numbers the new windows
 would reuse. So after reset the front end first sends one flush packet, 12 zero beats with sequence
-number 0 and slot 0, which ends any partial packet in the decoder. It then drains every correction
-until ``TIMEOUT`` cycles after the flush packet's last beat was accepted (``STATUS.DRAINING``),
-counting each in ``CNT_DRAINED`` without a flag. The flush packet is not a window packet. It does
-not count in ``CNT_WINDOWS`` and does not move ``NEXT_SEQ``, so the first window after reset takes
-sequence number 1. A correction that starts in the drain is drained to its ``tlast``. Windows are
-sent only after the drain. The flush packet is sent whether the block is enabled or not, and rounds
-may be admitted during the drain.
+number 0 and slot 0, which ends any partial packet in the decoder. The flush packet is not a window
+packet. It does not count in ``CNT_WINDOWS`` and does not move ``NEXT_SEQ``, so the first window
+after reset takes sequence number 1. Every correction is drained (``STATUS.DRAINING``) and counts
+in ``CNT_DRAINED`` without a flag. The drain runs from the end of reset until ``TIMEOUT`` cycles
+after the flush packet's last beat was accepted, and a correction whose first beat is accepted in
+that last cycle is still drained. The first beat after reset starts a correction, even if the
+decoder was in the middle of one. A correction that starts in the drain is drained to its
+``tlast``. Windows are sent only after the drain. The flush packet is sent whether the block is
+enabled or not, and rounds may be admitted during the drain.
 
 A reset of the decoder alone drops the packets it holds and the correction it is sending, and it
 leaves every decoder slot invalid. A window whose packet was dropped gets no correction and is
@@ -588,16 +610,23 @@ committed as lost, at its time-out or when the correction of a later window arri
 packet, including the remaining beats of a packet cut by the reset, comes back as a rejected
 correction until the host has loaded the window codes again and swapped them in, so those windows
 are lost too. A correction cut by the reset has no ``tlast``, and the front end takes the next
-correction's beats as its continuation, so that window is lost as MALFORMED and the next one at its
-time-out or by a skip. To avoid these losses the host disables the front end and waits for
-``STATUS.IDLE`` before it resets the decoder, then reloads the window codes and enables the front
-end again.
+correction's beats as its continuation. If they bring a ``tlast`` by cycle ``s + TIMEOUT + 24`` of
+the cut correction's window, that window is lost as MALFORMED. Otherwise it is lost at its time-out
+in cycle ``s + TIMEOUT + 25`` and the beats up to the next ``tlast`` are drained as its rest (see
+Corrections). Either way the window of the next correction gets none and is lost at its time-out or
+by a skip, and the correction after that is matched as usual. To avoid these losses the host
+disables the front end and waits for ``STATUS.IDLE`` before it resets the decoder, then reloads the
+window codes and enables the front end again.
 
 Requests that meet
 ------------------
 
 * A correction's first beat and the time-out of its window in the same cycle: the correction is
   taken.
+* A time-out and a skip of one window in the same cycle: the window is lost as SKIPPED.
+* The time-outs of both windows in flight in the same cycle, one without a correction and one whose
+  correction has not ended: both are lost as TIMEOUT, and ``CNT_TIMEOUT`` counts two.
+* A correction of the wrong length with REJECTED set: only ``ERROR.MALFORMED`` is set.
 * A round's first beat and a commit that frees ring rows in the same cycle: the rows count as
   free from the next cycle.
 * An X and a Z window that become ready in the same cycle: X is sent first.
