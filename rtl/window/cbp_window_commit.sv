@@ -73,6 +73,7 @@ module cbp_window_commit
       .buffer_data(buffer_data),
       .ev_drained(cfg.ev_drained),
       .ev_timeout(cfg.ev_timeout),
+      .ev_store_timeout(cfg.ev_store_timeout),
       .ev_rejected(cfg.ev_rejected),
       .ev_skipped(cfg.ev_skipped),
       .ev_unmatched(cfg.ev_unmatched),

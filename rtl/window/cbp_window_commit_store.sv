@@ -2,7 +2,9 @@
 // Every correction beat is registered once and then handled here, so s_cor_tready depends on
 // reset only. The first beat's sequence number picks the window in flight that takes it, and
 // the beats go into that type's own buffer, so a correction is stored while the other type's
-// buffer is being walked. Each window ends as ready or lost, and the walk takes the oldest.
+// buffer is being walked. Each window ends as ready or lost, and the walk takes the oldest. A
+// window's timer runs until its correction ends, so a correction that never ends loses its window
+// at the time-out and the rest of it is drained.
 module cbp_window_commit_store
   import cbp_window_pkg::*;
 (
@@ -43,6 +45,7 @@ module cbp_window_commit_store
     // Events
     output logic ev_drained,
     output logic ev_timeout,
+    output logic ev_store_timeout,
     output logic ev_rejected,
     output logic ev_skipped,
     output logic ev_unmatched,
@@ -51,6 +54,7 @@ module cbp_window_commit_store
 );
 
   localparam int unsigned ELAPSED_W = TIMEOUT_W + 1;
+  localparam logic [ELAPSED_W-1:0] STORE_GRACE = ELAPSED_W'(COR_COLS);
   localparam logic [COL_W-1:0] STATUS_BEAT = COL_W'(COR_COLS);
   localparam logic [COL_W-1:0] BEATS_SAT = '1;
 
@@ -62,45 +66,48 @@ module cbp_window_commit_store
   } entry_e;
 
   // Registered correction beat
-  logic                                          cor_valid_q;
-  lanes_t                                        cor_lanes_q;
-  logic                                          cor_converged_q;
-  logic                                          cor_rejected_q;
-  logic                                          cor_last_q;
-  logic               [SEQ_W-1:0]                cor_seq_q;
-  logic                                          cor_draining_q;
+  logic                                              cor_valid_q;
+  lanes_t                                            cor_lanes_q;
+  logic                                              cor_converged_q;
+  logic                                              cor_rejected_q;
+  logic                                              cor_last_q;
+  logic               [    SEQ_W-1:0]                cor_seq_q;
+  logic                                              cor_draining_q;
 
   // Correction in progress
-  logic                                          open_q;
-  logic                                          open_take_q;
-  logic                                          open_type_q;
-  logic               [COL_W-1:0]                beats_q;
+  logic                                              open_q;
+  logic                                              open_take_q;
+  logic                                              open_type_q;
+  logic               [    COL_W-1:0]                beats_q;
 
   // Windows in flight, one per type
-  entry_e             [TYPES-1:0]                state_q;
-  cbp_window_flight_t [TYPES-1:0]                window_q;
-  logic               [TYPES-1:0][ELAPSED_W-1:0] elapsed_q;
-  logic               [TYPES-1:0]                lost_q;
-  logic               [TYPES-1:0]                converged_q;
-  logic                                          older_q;
+  entry_e             [    TYPES-1:0]                state_q;
+  cbp_window_flight_t [    TYPES-1:0]                window_q;
+  logic               [    TYPES-1:0][ELAPSED_W-1:0] elapsed_q;
+  logic               [    TYPES-1:0]                lost_q;
+  logic               [    TYPES-1:0]                converged_q;
+  logic                                              older_q;
 
-  logic                                          buffer_type_q;
-  lanes_t             [TYPES-1:0]                buffer_rdata;
+  logic                                              buffer_type_q;
+  lanes_t             [    TYPES-1:0]                buffer_rdata;
 
-  logic                                          first;
-  logic               [COL_W-1:0]                beat_index;
-  logic               [TYPES-1:0]                match;
-  logic                                          take;
-  logic                                          take_type;
-  logic                                          taking;
-  logic                                          store_type;
-  logic                                          store_end;
-  logic                                          well_formed;
-  logic                                          skip;
-  logic                                          timeout_type;
-  logic                                          timeout_fire;
-  logic                                          push_type;
-  logic                                          other_kept;
+  logic                                              first;
+  logic               [    COL_W-1:0]                beat_index;
+  logic               [    TYPES-1:0]                match;
+  logic                                              take;
+  logic                                              take_type;
+  logic                                              taking;
+  logic                                              store_type;
+  logic                                              store_end;
+  logic                                              well_formed;
+  logic                                              skip;
+  logic                                              timeout_type;
+  logic                                              timeout_fire;
+  logic               [ELAPSED_W-1:0]                store_limit;
+  logic               [    TYPES-1:0]                store_late;
+  logic                                              store_timeout;
+  logic                                              push_type;
+  logic                                              other_kept;
 
   // Input register
   assign s_cor_tready = rst_n;
@@ -151,19 +158,37 @@ module cbp_window_commit_store
       (elapsed_q[timeout_type] > ELAPSED_W'(timeout)) & ~match[timeout_type] &
       ~(skip & (timeout_type == older_q));
 
+  // Time-out of a taken correction whose tlast is late, with 24 cycles of grace for its beats.
+  // Only one correction is stored at a time, so at most one type fires here.
+  assign store_limit = ELAPSED_W'(timeout) + STORE_GRACE;
+
+  for (genvar t = 0; t < TYPES; t++) begin : g_late
+    assign store_late[t] = (state_q[t] == ENTRY_STORE) & (elapsed_q[t] > store_limit) &
+        ~(store_end & (store_type == 1'(t)));
+  end
+
+  assign store_timeout = |store_late;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       open_q <= 1'b0;
       open_take_q <= 1'b0;
       open_type_q <= 1'b0;
       beats_q <= '0;
-    end else if (cor_valid_q) begin
-      if (first) begin
-        open_take_q <= take;
-        open_type_q <= take_type;
+    end else begin
+      if (cor_valid_q) begin
+        if (first) begin
+          open_take_q <= take;
+          open_type_q <= take_type;
+        end
+        open_q  <= ~cor_last_q;
+        beats_q <= cor_last_q ? '0 : (beat_index == BEATS_SAT) ? BEATS_SAT : beat_index + 1'b1;
       end
-      open_q  <= ~cor_last_q;
-      beats_q <= cor_last_q ? '0 : (beat_index == BEATS_SAT) ? BEATS_SAT : beat_index + 1'b1;
+
+      // The rest of a timed-out correction is drained
+      if (store_timeout) begin
+        open_take_q <= 1'b0;
+      end
     end
   end
 
@@ -190,12 +215,13 @@ module cbp_window_commit_store
       end else if (done && older_q == TYPE) begin
         state_q[t] <= ENTRY_EMPTY;
       end else begin
-        if (state_q[t] == ENTRY_WAIT && !(&elapsed_q[t])) begin
+        if ((state_q[t] == ENTRY_WAIT || state_q[t] == ENTRY_STORE) && !(&elapsed_q[t])) begin
           elapsed_q[t] <= elapsed_q[t] + 1'b1;
         end
         if (match[t]) begin
           state_q[t] <= ENTRY_STORE;
-        end else if ((skip && older_q == TYPE) || (timeout_fire && timeout_type == TYPE)) begin
+        end else if ((skip && older_q == TYPE) || (timeout_fire && timeout_type == TYPE) ||
+                     store_late[t]) begin
           state_q[t] <= ENTRY_DECIDED;
           lost_q[t]  <= 1'b1;
         end
@@ -261,6 +287,7 @@ module cbp_window_commit_store
   assign ev_unmatched = first & ~take & ~cor_draining_q;
   assign ev_skipped = skip;
   assign ev_timeout = timeout_fire;
+  assign ev_store_timeout = store_timeout;
   assign ev_rejected = store_end & well_formed & cor_rejected_q;
   assign ev_malformed = store_end & ~well_formed;
   assign busy = open_q & open_take_q;

@@ -572,6 +572,7 @@ module cbp_window_csr
     logic [1:0] lost;
     logic       drained;
     logic       timeout;
+    logic       store_timeout;
     logic       rejected;
     logic       skipped;
     logic       unmatched;
@@ -584,15 +585,16 @@ module cbp_window_csr
     if (!rst_n) begin
       events_q <= '0;
     end else begin
-      events_q.window    <= cfg.ev_window;
-      events_q.commit    <= cfg.ev_commit;
-      events_q.lost      <= cfg.ev_lost;
-      events_q.drained   <= cfg.ev_drained;
-      events_q.timeout   <= cfg.ev_timeout;
-      events_q.rejected  <= cfg.ev_rejected;
-      events_q.skipped   <= cfg.ev_skipped;
-      events_q.unmatched <= cfg.ev_unmatched;
-      events_q.malformed <= cfg.ev_malformed;
+      events_q.window        <= cfg.ev_window;
+      events_q.commit        <= cfg.ev_commit;
+      events_q.lost          <= cfg.ev_lost;
+      events_q.drained       <= cfg.ev_drained;
+      events_q.timeout       <= cfg.ev_timeout;
+      events_q.store_timeout <= cfg.ev_store_timeout;
+      events_q.rejected      <= cfg.ev_rejected;
+      events_q.skipped       <= cfg.ev_skipped;
+      events_q.unmatched     <= cfg.ev_unmatched;
+      events_q.malformed     <= cfg.ev_malformed;
     end
   end
 
@@ -607,7 +609,7 @@ module cbp_window_csr
     error_set[ERR_ROUND_LENGTH] = cfg.ev_round_length;
     error_set[ERR_NO_FINAL] = cfg.ev_no_final;
     error_set[ERR_NO_FIRST] = cfg.ev_no_first;
-    error_set[ERR_TIMEOUT] = events_q.timeout;
+    error_set[ERR_TIMEOUT] = events_q.timeout | events_q.store_timeout;
     error_set[ERR_REJECTED] = events_q.rejected;
     error_set[ERR_SKIPPED] = events_q.skipped;
     error_set[ERR_UNMATCHED] = events_q.unmatched;
@@ -641,7 +643,7 @@ module cbp_window_csr
     increment[CNT_COMMITS] = 2'(events_q.commit);
     increment[CNT_LOST] = events_q.lost;
     increment[CNT_DRAINED] = 2'(events_q.drained);
-    increment[CNT_TIMEOUT] = 2'(events_q.timeout);
+    increment[CNT_TIMEOUT] = 2'(events_q.timeout) + 2'(events_q.store_timeout);
     increment[CNT_NO_FIRST] = 2'(cfg.ev_no_first);
   end
 

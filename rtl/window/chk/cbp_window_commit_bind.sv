@@ -29,6 +29,7 @@ bind cbp_window_commit cbp_window_commit_chk u_commit_chk (
     .ev_lost(cfg.ev_lost),
     .ev_drained(cfg.ev_drained),
     .ev_timeout(cfg.ev_timeout),
+    .ev_store_timeout(cfg.ev_store_timeout),
     .ev_rejected(cfg.ev_rejected),
     .ev_skipped(cfg.ev_skipped),
     .ev_unmatched(cfg.ev_unmatched),

@@ -1,6 +1,6 @@
 // Assertions on the commit engine, bound into cbp_window_commit. The checker keeps its own list
-// of windows in flight and decides from the correction stream which of them are lost, one
-// cycle behind the port as the engine does.
+// of windows in flight and decides from the correction stream and the timers which of them are
+// lost, one cycle behind the port as the engine does.
 module cbp_window_commit_chk
   import cbp_window_pkg::*;
 (
@@ -45,6 +45,7 @@ module cbp_window_commit_chk
     input logic [      1:0] ev_lost,
     input logic             ev_drained,
     input logic             ev_timeout,
+    input logic             ev_store_timeout,
     input logic             ev_rejected,
     input logic             ev_skipped,
     input logic             ev_unmatched,
@@ -55,6 +56,7 @@ module cbp_window_commit_chk
   localparam int unsigned ELAPSED_W = TIMEOUT_W + 1;
   localparam int unsigned LENGTH_W = 6;
   localparam logic [LENGTH_W-1:0] COR_LENGTH = LENGTH_W'(COR_COLS + 1);
+  localparam logic [ELAPSED_W-1:0] STORE_GRACE = ELAPSED_W'(COR_COLS);
 
   // One window in flight as the checker sees it
   typedef struct packed {
@@ -64,6 +66,7 @@ module cbp_window_commit_chk
     logic                 lost;
     logic                 converged;
     logic [ELAPSED_W-1:0] elapsed;
+    logic                 timeout_moved;
   } entry_t;
 
   // Correction beat, one cycle behind the port
@@ -101,6 +104,9 @@ module cbp_window_commit_chk
   logic                                 waiting_slot;
   logic                                 waiting_any;
   logic                                 expire;
+  logic   [           1:0]              late;
+  logic   [           1:0]              undecided;
+  logic   [ TIMEOUT_W-1:0]              timeout_q;
   logic                                 store_end;
   logic                                 store_slot;
   logic   [  LENGTH_W-1:0]              length_now;
@@ -153,6 +159,14 @@ module cbp_window_commit_chk
   assign expire = waiting_any && (list_q[waiting_slot].elapsed > ELAPSED_W'(timeout)) &&
       !match[waiting_slot] && !(skip && !waiting_slot);
 
+  // Time-out of a taken correction without its tlast by TIMEOUT + 24 cycles
+  for (genvar slot = 0; slot < 2; slot++) begin : g_late
+    assign undecided[slot] = (count_q > 2'(slot)) && !list_q[slot].complete && !list_q[slot].lost;
+    assign late[slot] = undecided[slot] && list_q[slot].taken &&
+        (list_q[slot].elapsed > ELAPSED_W'(timeout) + STORE_GRACE) &&
+        !(store_end && store_slot == 1'(slot));
+  end
+
   // Walk and ring update expected of an applied window
   assign updates_expected = (head_rounds > geom.c) ?
       8'(head_rounds - geom.c) * 8'(geom.rb[head_type]) : '0;
@@ -184,6 +198,14 @@ module cbp_window_commit_chk
     if (expire) begin
       list_next[waiting_slot].lost = 1'b1;
     end
+    for (int slot = 0; slot < 2; slot++) begin
+      if (late[slot]) begin
+        list_next[slot].lost = 1'b1;
+      end
+      if (timeout != timeout_q) begin
+        list_next[slot].timeout_moved = 1'b1;
+      end
+    end
     if (store_end) begin
       list_next[store_slot].complete = 1'b1;
       list_next[store_slot].lost = (length_now != COR_LENGTH) || cor_rejected_q;
@@ -200,7 +222,8 @@ module cbp_window_commit_chk
           complete: 1'b0,
           lost: 1'b0,
           converged: 1'b0,
-          elapsed: ELAPSED_W'(1)
+          elapsed: ELAPSED_W'(1),
+          timeout_moved: 1'b0
       };
     end
   end
@@ -216,6 +239,7 @@ module cbp_window_commit_chk
       cor_converged_q <= 1'b0;
       cor_rejected_q <= 1'b0;
       cor_draining_q <= 1'b0;
+      timeout_q <= '0;
       open_q <= 1'b0;
       open_take_q <= 1'b0;
       open_slot_q <= 1'b0;
@@ -229,6 +253,7 @@ module cbp_window_commit_chk
       cor_converged_q <= s_cor_tdata[COR_CONVERGED];
       cor_rejected_q <= s_cor_tdata[COR_REJECTED];
       cor_draining_q <= flight_draining;
+      timeout_q <= timeout;
 
       if (cor_valid_q) begin
         open_q   <= !cor_last_q;
@@ -236,6 +261,9 @@ module cbp_window_commit_chk
         if (first) begin
           open_take_q <= take;
         end
+      end
+      if (|late) begin
+        open_take_q <= 1'b0;
       end
 
       // A correction open for the younger window follows it to slot 0 at the hand-off
@@ -383,7 +411,7 @@ module cbp_window_commit_chk
   else $error("drained or unmatched event differs from the correction stream");
 
   loss_events :
-  assert property (ev_skipped == skip && ev_timeout == expire &&
+  assert property (ev_skipped == skip && ev_timeout == expire && ev_store_timeout == (|late) &&
       ev_rejected == (store_end && length_now == COR_LENGTH && cor_rejected_q) &&
       ev_malformed == (store_end && length_now != COR_LENGTH))
   else $error("loss event differs from the correction stream");
@@ -391,6 +419,15 @@ module cbp_window_commit_chk
   lost_event :
   assert property (ev_lost == 2'(handoff && head.lost))
   else $error("lost event differs from the commit of a lost window");
+
+  // Every window is decided within TIMEOUT + 25 cycles of its last syndrome beat while TIMEOUT
+  // stays as it was at the push
+  for (genvar slot = 0; slot < 2; slot++) begin : g_decided
+    decided_in_time :
+    assert property (undecided[slot] && !list_q[slot].timeout_moved |->
+        list_q[slot].elapsed <= ELAPSED_W'(timeout) + STORE_GRACE + 1'b1)
+    else $error("window undecided past TIMEOUT + 25 cycles");
+  end
 
   // Antecedents
   packet_quiet_in_reset_antecedent :
@@ -417,5 +454,9 @@ module cbp_window_commit_chk
   cover property (handoff);
   no_walk_while_idle_antecedent :
   cover property (count_q == '0);
+  decided_in_time_0_antecedent :
+  cover property (undecided[0] && !list_q[0].timeout_moved);
+  decided_in_time_1_antecedent :
+  cover property (undecided[1] && !list_q[1].timeout_moved);
 
 endmodule

@@ -42,6 +42,7 @@ module cbp_window_intake_chk
   logic                             beat;
   logic                             first_beat;
   logic   [COUNT_W-1:0]             beats_now;
+  logic   [  COUNT_W:0]             beats_after;
   logic   [COUNT_W-1:0]             writes_now;
   logic   [COUNT_W-1:0]             total;
   logic                             round_first;
@@ -60,13 +61,16 @@ module cbp_window_intake_chk
   assign beat = rst_n && s_rnd_tvalid && s_rnd_tready;
   assign first_beat = beat && !in_round;
   assign beats_now = in_round ? beats_q : '0;
+
+  // Rounds can run past 15 beats, so the count saturates and this beat is added one bit wider
+  assign beats_after = (COUNT_W + 1)'(beats_now) + 1'b1;
   assign writes_now = in_round ? writes_q : '0;
   assign total = COUNT_W'(geom.rb[TYPE_X]) + COUNT_W'(geom.rb[TYPE_Z]);
   assign round_first = in_round ? first_q : !experiment_open;
   assign round_final = in_round ? final_q : s_rnd_tuser[RND_FINAL];
   assign data_write = beat && (beats_now < total);
   assign pad_write = padding && (writes_now < total);
-  assign short_round = beat && s_rnd_tlast && (beats_now + 1'b1 < total);
+  assign short_round = beat && s_rnd_tlast && (beats_after < (COUNT_W + 1)'(total));
   assign complete = (beat && s_rnd_tlast && !short_round)
       || (padding && (writes_now + 1'b1 >= total));
 
@@ -184,7 +188,7 @@ module cbp_window_intake_chk
   // Wrong round lengths
   a_length_flag :
   assert property (disable iff (!rst_n) beat && s_rnd_tlast |=> ev_round_length == $past(
-      beats_now + 1'b1 != total
+      beats_after != (COUNT_W + 1)'(total)
   ));
 
   // Antecedents

@@ -173,7 +173,9 @@ module cbp_window_top_chk
   end
 
   // Ring rounds of the intake. Rounds are numbered by the first beats seen on s_rnd, and the base
-  // of each type moves by the rounds of every commit handed to the egress.
+  // of each type moves by the rounds of every commit handed to the egress. A type that is not
+  // decoded has committed every round. Its base matters only once a geometry write decodes it,
+  // when no round is under way, so the rounds started stand for the rounds admitted.
   logic                             rnd_accept;
   logic                             rnd_in_round_q;
   logic                             rnd_first_beat;
@@ -208,9 +210,12 @@ module cbp_window_top_chk
       if (write_en) begin
         rows_written_q[write_type] <= (rnd_first_beat ? '0 : rows_written_q[write_type]) + 1'b1;
       end
-      if (handoff) begin
-        base_ref_q[handoff_status.win_type] <= base_ref_q[handoff_status.win_type] +
-            ROUND_W'(handoff_status.rounds);
+      for (int t = 0; t < TYPES; t++) begin
+        if (geom.rb[t] == '0) begin
+          base_ref_q[t] <= rounds_started_q;
+        end else if (handoff && handoff_status.win_type == 1'(t)) begin
+          base_ref_q[t] <= base_ref_q[t] + ROUND_W'(handoff_status.rounds);
+        end
       end
     end
   end

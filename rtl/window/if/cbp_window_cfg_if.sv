@@ -34,6 +34,7 @@ interface cbp_window_cfg_if;
   logic             [          1:0]              ev_lost;
   logic                                          ev_drained;
   logic                                          ev_timeout;
+  logic                                          ev_store_timeout;
   logic                                          ev_rejected;
   logic                                          ev_skipped;
   logic                                          ev_unmatched;
@@ -67,6 +68,7 @@ interface cbp_window_cfg_if;
       input ev_lost,
       input ev_drained,
       input ev_timeout,
+      input ev_store_timeout,
       input ev_rejected,
       input ev_skipped,
       input ev_unmatched,
@@ -110,6 +112,7 @@ interface cbp_window_cfg_if;
       output ev_lost,
       output ev_drained,
       output ev_timeout,
+      output ev_store_timeout,
       output ev_rejected,
       output ev_skipped,
       output ev_unmatched,
