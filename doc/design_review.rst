@@ -297,6 +297,32 @@ landed. The macros have no reset and take a cycle to read, which raised the case
      - The table read path also needs the two low address bits clear.
      - ``tables_address_map``
 
+Time-out of a taken correction
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A reset of the decoder alone was found to hang the front end after the RTL had landed. The
+rule that fixes it changes when a window is decided, so it was read again in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 28 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - WR-10
+     - The decoder is reset alone while it sends a correction, so the correction never gets
+       its ``tlast``. Its window waits for it in flight for ever, no further window of the
+       type is sent, no later correction comes to end it, and ``s_rnd`` stalls once the ring
+       is full. With both types the other type's lost window waits behind it in commit order.
+     - serious
+     - The window timer keeps running after the correction is taken. Without a ``tlast`` by
+       ``TIMEOUT + 24`` cycles after the last syndrome beat the window is lost as TIMEOUT and
+       the rest of the correction is drained.
+     - ``decided_in_time`` in ``cbp_window_commit_chk`` and the ``window_latency`` proof
+
 Localized-statistics post-processor
 -----------------------------------
 

@@ -251,7 +251,8 @@ All four proofs are unbounded, by k-induction of depth 2 with smtbmc and bitwuzl
    * - ``window_ready``
      - ``s_cor_tready`` equals ``rst_n`` in every cycle.
    * - ``window_latency``
-     - A decided window leaves within ``L`` cycles while ``m_commit_tready`` is high (below).
+     - A decided window leaves within ``L`` cycles while ``m_commit_tready`` is high (below),
+       and every window is decided within ``TIMEOUT + 25`` cycles of its last syndrome beat.
 
 A window is decided when its entry in the commit engine no longer waits for a correction or takes
 one, that is when its correction has ended or it is lost. Its count starts in the first cycle in
@@ -295,9 +296,10 @@ exactly at the final round while any other leaves at least ``W − C`` rounds in
 latency, every eligible window's count plus the cycles the walk and the egress still need for it
 stays within ``L``.
 
-That every window is eventually decided is not proved. A window with no correction is lost at
-its time-out, but a correction whose ``tlast`` never comes keeps its window open, and the
-specification bounds neither.
+For the second part of ``window_latency`` the harness counts the cycles since each type's last
+window packet ended, and a window may wait for a correction for at most ``TIMEOUT + 1`` of them
+and store one for at most ``TIMEOUT + 25``. Its helpers say that the store's own timer equals
+that count and that the older window's count is the larger.
 
 Not proved for the front end: the data (detector rows, boundary updates, frame flips), which the
 model checks in every test, the ``FINAL`` flag against the round stream, settings that change
@@ -327,7 +329,8 @@ because a test may send both types to one slot, and it computes ``L`` from the s
    * - ``window_ready``
      - ``cor_ready_outside_reset`` of ``cbp_window_commit_chk``
    * - ``window_latency``
-     - ``g_latency[i].decided_leaves``
+     - ``g_latency[i].decided_leaves``, and ``g_decided[i].decided_in_time`` of
+       ``cbp_window_commit_chk``
 
 Planted faults
 ~~~~~~~~~~~~~~
@@ -688,3 +691,7 @@ proof stays within half its limit on two cores. With both jobs on one core, ``wi
 goes to the first induction step (55 s of 59 s in the first run). The window proofs stay on
 bitwuzla, because yices and boolector did not finish ``window_ring`` within 300 s, and yices did
 not finish ``window_latency`` or ``window_order`` either.
+
+The table predates the second part of ``window_latency`` (every window decided in time). With it
+the proof took 61 s of process time and 76 s of wall time, beside one other proof on all eight
+cores at a load of about 13, well within half its limit.

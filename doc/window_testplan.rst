@@ -478,9 +478,9 @@ some index reached it.
      - 14
      - 14
    * - ``cbp_window_commit_chk``
-     - 18
-     - 12
-     - 12
+     - 19
+     - 13
+     - 14
    * - ``cbp_window_egress_chk``
      - 9
      - 6
@@ -490,9 +490,9 @@ some index reached it.
      - 37
      - 46
    * - total
-     - 124
-     - 102
-     - 114
+     - 125
+     - 103
+     - 116
 
 ``make coverage`` reports the covers of the checkers in a section of their own after the test
 plan's cover points (``dv/cov/window_antecedents.py``). It fails when an implication has no

@@ -377,6 +377,62 @@ module cbp_formal_window
       end
     end
 
+    // 6: every window is decided within TIMEOUT + 25 cycles of its last syndrome beat. The
+    // harness counts those cycles itself from 1 in the cycle after the beat.
+    localparam logic [1:0] ENTRY_WAIT = 2'd1;
+    localparam logic [1:0] ENTRY_STORE = 2'd2;
+    localparam int unsigned SINCE_W = TIMEOUT_W + 1;
+
+    logic [TYPES-1:0][SINCE_W-1:0] since_q;
+    logic [TYPES-1:0] waiting;
+    logic [TYPES-1:0] storing;
+
+    for (genvar t = 0; t < TYPES; t++) begin : g_since
+      assign waiting[t] = (u_top.u_commit.u_store.state_q[t] == ENTRY_WAIT);
+      assign storing[t] = (u_top.u_commit.u_store.state_q[t] == ENTRY_STORE);
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          since_q[t] <= '0;
+        end else if (window_end && packet_user[SEQ_W] == 1'(t)) begin
+          since_q[t] <= SINCE_W'(1);
+        end else if (since_q[t] != '0 && !(&since_q[t])) begin
+          since_q[t] <= since_q[t] + 1'b1;
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n && started_q) begin
+        for (int t = 0; t < TYPES; t++) begin
+          if (waiting[t]) assert (since_q[t] <= SINCE_W'(TIMEOUT + 1));
+          if (storing[t]) assert (since_q[t] <= SINCE_W'(TIMEOUT + 25));
+        end
+      end
+    end
+
+    // Helper invariants: the store's timer of a window waiting or storing equals the harness
+    // count, and the older window's timer is ahead
+    if (HELPERS) begin : g_decided_helpers
+      logic older;
+
+      assign older = u_top.u_commit.u_store.older_q;
+
+      always_comb begin
+        if (rst_n && started_q) begin
+          for (int t = 0; t < TYPES; t++) begin
+            if (waiting[t] || storing[t]) begin
+              assert (since_q[t] != '0);
+              assert (u_top.u_commit.u_store.elapsed_q[t] == since_q[t]);
+            end
+          end
+          if ((waiting[older] || storing[older]) && (waiting[!older] || storing[!older])) begin
+            assert (since_q[older] > since_q[!older]);
+          end
+        end
+      end
+    end
+
     // Helper invariants: every eligible window's age plus the cycles the units still need for it
     // stays within the bound. The walk of a window takes to_handoff cycles from the state it is
     // in, and the egress takes a packet in the cycle it accepts the status beat before it.
