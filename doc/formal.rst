@@ -693,5 +693,6 @@ bitwuzla, because yices and boolector did not finish ``window_ring`` within 300 
 not finish ``window_latency`` or ``window_order`` either.
 
 The table predates the second part of ``window_latency`` (every window decided in time). With it
-the proof took 61 s of process time and 76 s of wall time, beside one other proof on all eight
-cores at a load of about 13, well within half its limit.
+the proof took 56 s to 61 s of process time. Its wall time was 76 s beside one other proof at a
+load of about 13 on eight cores, and 165 s, past half its limit, in a run of the four window
+proofs two at a time at a load of 17, where ``window_ring`` took 270 s (84 s of process time).

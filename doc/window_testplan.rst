@@ -500,7 +500,7 @@ cover in the data, when a cover is never hit and not waived, and when a waiver m
 or its cover was hit. A waiver in ``dv/cov/window_antecedent_waivers.txt`` gives the reason why
 no case can reach the antecedent.
 
-``make coverage`` hit 111 of the 114 covers in the instrumented window suite (39 runs), and the
+``make coverage`` hit 113 of the 116 covers in the instrumented window suite (39 runs), and the
 other three are waived, so no cover is left unhit. The figures of the last run are these:
 
 .. list-table::
@@ -510,7 +510,7 @@ other three are waived, so no cover is left unhit. The figures of the last run a
    * - figure
      - measured
    * - antecedent covers hit
-     - 111 of 114
+     - 113 of 116
    * - antecedent covers waived
      - 3
    * - antecedent covers never hit and not waived
@@ -750,12 +750,10 @@ and is reported as incomplete. The runs that hit each point are written to
 Gaps
 ~~~~
 
-With the commit tables on register-file macros, the front end's half of ``make coverage``
-(``python3 dv/window/run_tests.py --coverage`` and then ``dv/cov/report.py``, 37 runs) measured
-740 of 747 lines and 326 of 329 branches of ``rtl/window`` (759 of 766 lines, 99.1 %, and
-337 of 340 branches, 99.1 %, with the shared rotator and RAM wrapper), and every one of the
-55 cover points was hit. The decoder's half was not run with it, so the report failed on the
-missing decoder data and the decoder's exclusions, which then match nothing. The ``default``
+The front end's half of ``make coverage`` (``python3 dv/window/run_tests.py --coverage`` and
+then ``dv/cov/report.py --block "front end"``, 39 runs) measured 744 of 752 lines and 328 of 332
+branches of ``rtl/window`` (763 of 771 lines, 99.0 %, and 339 of 343 branches, 98.8 %, with the
+shared rotator and RAM wrapper), and every one of the 55 cover points was hit. The ``default``
 arms of the state machines of ``cbp_window_csr`` and ``cbp_window_commit_walk`` are excluded,
 because every transition goes to a listed state and reset starts in one. They stay in the RTL to bring a corrupted state back to idle. The misses
 are these:
@@ -767,6 +765,8 @@ are these:
   it during the table walk and during the wait.
 * The arm of ``cbp_window_intake`` for a first round beat that writes no row, which no case
   reaches.
+* The time-out of a taken correction in ``cbp_window_commit_store``, because no case sends a
+  correction that lacks its ``tlast`` past ``TIMEOUT + 24`` cycles.
 
 Three antecedents of the checkers are waived because no case can reach them, so their
 assertions never check anything: ``decided_leaves`` at place 3, ``a_read_not_updated`` and
