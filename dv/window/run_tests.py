@@ -52,7 +52,7 @@ CASE_TIMEOUT = 900
 PYTEST_TIMEOUT = 1200
 
 TYPES = {"x": 0, "z": 1}
-FATES = {"normal", "missing", "rejected", "malformed", "late"}
+FATES = {"normal", "missing", "rejected", "malformed", "late", "cut"}
 
 
 class Result:
@@ -205,9 +205,11 @@ def write_case(case, folder):
                     [str(s), str(kind), str(k), str(int(packet["slot"]))]
                     + [word(b) for b in packet["beats"]]))
             for k, packet in enumerate(expect.get("commit", {}).get(name, [])):
+                offer = packet.get("offer", [0, -1])
                 lines["commits"].append(" ".join(
                     [str(s), str(kind), str(k), word(packet["status"]),
-                     word(packet["status_mask"])] + [word(b) for b in packet["frame"]]))
+                     word(packet["status_mask"]), str(int(offer[0])), str(int(offer[1]))]
+                    + [word(b) for b in packet["frame"]]))
             for k, answer in enumerate(decoder.get(name, [])):
                 fate = answer.get("fate", "normal")
                 if fate not in FATES:
@@ -216,7 +218,8 @@ def write_case(case, folder):
                 lines["responses"].append(" ".join(
                     [str(s), str(kind), str(k), fate, str(answer["delay"]),
                      str(int(answer.get("converged", 0))), str(answer.get("beats", 25)),
-                     str(int(bool(answer.get("extra", False))))] + columns))
+                     str(int(bool(answer.get("extra", False)))), str(int(answer.get("stall", 0)))]
+                    + columns))
 
     if case.get("kind") == "joined":
         write_joined(case, folder, settings)

@@ -1,6 +1,7 @@
 // Decoder model: takes every syndrome packet with random backpressure and answers it on
-// s_cor, in order, with the case's correction and delay. It is never reset, like a decoder
-// outside the front end's reset, so it can still answer packets sent before a reset.
+// s_cor, in order, with the case's correction and delay. The front end's reset does not reach
+// it, so it can still answer packets sent before a reset. A cut answer stands for a reset of
+// the decoder alone: the correction stops without tlast and every packet held is dropped.
 module tb_window_decoder
   import cbp_window_pkg::AXIS_W;
   import cbp_window_pkg::SYN_USER_W;
@@ -109,6 +110,8 @@ module tb_window_decoder
     item.due = due;
     item.ended = packet_end;
     item.counted = -1;
+    item.stall = 0;
+    item.cut = 0;
     for (int b = 0; b < length; b++) begin
       if (b == length - 1) begin
         item.data.push_back(
@@ -130,6 +133,7 @@ module tb_window_decoder
     tb_window_pkg::word_t zero[tb_window_pkg::COR_COLS];
     tb_window_pkg::word_t flags;
     tb_window_pkg::response_item response;
+    tb_window_pkg::answer_item made;
     int unsigned seq;
     longint due;
     foreach (zero[c]) zero[c] = '0;
@@ -170,40 +174,50 @@ module tb_window_decoder
         end
         response = tb_window_pkg::tc.responses[key];
         due = done.last_cycle + longint'(response.delay);
+        made = null;
         case (response.fate)
-          "normal", "late": begin
-            answers.push_back(answer_of(
-                              key,
-                              due,
-                              done.last_cycle,
-                              COR_BEATS,
-                              seq,
-                              done.user[SEQ_W],
-                              response.converged ? CONVERGED : '0,
-                              response.cols
-                              ));
+          "normal", "late", "cut": begin
+            made = answer_of(
+                key,
+                due,
+                done.last_cycle,
+                COR_BEATS,
+                seq,
+                done.user[SEQ_W],
+                response.converged ? CONVERGED : '0,
+                response.cols
+            );
           end
           "rejected": begin
-            answers.push_back(
-                answer_of(
-                key, due, done.last_cycle, COR_BEATS, seq, done.user[SEQ_W], REJECTED, response.cols
-                ));
+            made = answer_of(key, due, done.last_cycle, COR_BEATS, seq, done.user[SEQ_W], REJECTED,
+                             response.cols);
           end
           "malformed": begin
-            answers.push_back(answer_of(
-                              key,
-                              due,
-                              done.last_cycle,
-                              response.length,
-                              seq,
-                              done.user[SEQ_W],
-                              response.converged ? CONVERGED : '0,
-                              response.cols
-                              ));
+            made = answer_of(
+                key,
+                due,
+                done.last_cycle,
+                response.length,
+                seq,
+                done.user[SEQ_W],
+                response.converged ? CONVERGED : '0,
+                response.cols
+            );
           end
           "missing": ;
           default:   tb_pkg::fail($sformatf("window %s: unknown fate %s", key, response.fate));
         endcase
+
+        // A cut correction keeps its first beats and loses its status beat and tlast
+        if (made != null) begin
+          if (response.fate == "cut") begin
+            made.cut  = 1;
+            made.data = made.data[0:response.length-1];
+            made.user = made.user[0:response.length-1];
+          end
+          made.stall = response.stall;
+          answers.push_back(made);
+        end
         if (response.extra) begin
           answers.push_back(answer_of(
                             {
@@ -229,10 +243,17 @@ module tb_window_decoder
   task automatic send(input tb_window_pkg::answer_item item);
     sending = 1;
     foreach (item.data[b]) begin
+      if (b == item.data.size() - 1 && item.stall > 0) begin
+        s_cor_tvalid = 1'b0;
+        repeat (item.stall) begin
+          @(negedge clk);
+          #(DRIVE_DELAY);
+        end
+      end
       s_cor_tvalid = 1'b1;
       s_cor_tdata = item.data[b];
       s_cor_tuser = item.user[b];
-      s_cor_tlast = b == item.data.size() - 1;
+      s_cor_tlast = b == item.data.size() - 1 && !item.cut;
       tb_window_pkg::answer_offer = item.name;
       tb_window_pkg::answer_beat_offer = b;
       do @(posedge clk); while (!s_cor_tready);
@@ -250,6 +271,13 @@ module tb_window_decoder
     s_cor_tlast = 1'b0;
     tb_window_pkg::answer_offer = "";
     tb_window_pkg::answer_beat_offer = -1;
+
+    // Reset of the decoder alone after a cut correction
+    if (item.cut) begin
+      answers.delete();
+      ended.delete();
+      beats = 0;
+    end
     sending = 0;
   endtask
 

@@ -57,24 +57,32 @@ package tb_window_pkg;
     bit converged;
     int length;
     bit extra;
+    int stall;
     word_t cols[COR_COLS];
   endclass
 
   // One correction the decoder model will send, with the cycle its packet ended (-1 for a
-  // stray one) and the segment in which it was counted as stale
+  // stray one) and the segment in which it was counted as stale. A cut correction ends without
+  // tlast, and the decoder model is reset after its last beat.
   class answer_item;
     string name;
     longint due;
     longint ended;
     int counted;
+    int stall;
+    bit cut;
     word_t data[$];
     logic [16:0] user[$];
   endclass
 
+  // A commit packet, with the cycles after its window's last syndrome beat in which its first
+  // beat may be offered (offer_last < 0 when the case gives none)
   class commit_item;
     word_t status;
     word_t mask;
-    word_t frames [FRAME_BLOCKS];
+    int offer_first;
+    int offer_last;
+    word_t frames[FRAME_BLOCKS];
   endclass
 
   class syn_item;
@@ -319,24 +327,30 @@ package tb_window_pkg;
       end
     endfunction
 
-    // <segment> <type> <index> <fate> <delay> <converged> <beats> <extra> <col0> ... <col23>
+    // <segment> <type> <index> <fate> <delay> <converged> <beats> <extra> <stall> <col0> ...
+    // <col23>
     function automatic void read_responses();
       tb_pkg::text_file text;
       response_item item;
       text = open("responses.txt");
       foreach (text.lines[n]) begin
-        if (!fields("responses.txt", n, text.lines[n].size(), 8 + COR_COLS)) continue;
+        if (!fields("responses.txt", n, text.lines[n].size(), 9 + COR_COLS)) continue;
         item = new();
         item.fate = text.lines[n][3];
         item.delay = number(text.lines[n][4]);
         item.converged = number(text.lines[n][5]) != 0;
         item.length = number(text.lines[n][6]);
         item.extra = number(text.lines[n][7]) != 0;
-        for (int c = 0; c < COR_COLS; c++) item.cols[c] = tb_pkg::hex_value(text.lines[n][8+c]);
-        if (item.length < 1 || item.delay < 1) begin
-          tb_pkg::fail(
-              $sformatf(
-              "responses.txt: line %0d has length %0d delay %0d", n + 1, item.length, item.delay));
+        item.stall = number(text.lines[n][8]);
+        for (int c = 0; c < COR_COLS; c++) item.cols[c] = tb_pkg::hex_value(text.lines[n][9+c]);
+        if (item.length < 1 || item.delay < 1 || item.stall < 0) begin
+          tb_pkg::fail($sformatf(
+                       "responses.txt: line %0d has length %0d delay %0d stall %0d",
+                       n + 1,
+                       item.length,
+                       item.delay,
+                       item.stall
+                       ));
           ok = 0;
         end
         responses[key_of(number(text.lines[n][0]), number(text.lines[n][1])&1,
@@ -344,7 +358,7 @@ package tb_window_pkg;
       end
     endfunction
 
-    // <segment> <type> <index> <status> <mask> <frame0> ... <frame23>
+    // <segment> <type> <index> <status> <mask> <offer_first> <offer_last> <frame0> ... <frame23>
     function automatic void read_commits();
       tb_pkg::text_file text;
       commit_item item;
@@ -352,14 +366,16 @@ package tb_window_pkg;
       int kind;
       text = open("commits.txt");
       foreach (text.lines[n]) begin
-        if (!fields("commits.txt", n, text.lines[n].size(), 5 + FRAME_BLOCKS)) continue;
+        if (!fields("commits.txt", n, text.lines[n].size(), 7 + FRAME_BLOCKS)) continue;
         item = new();
         epoch = number(text.lines[n][0]);
         kind = number(text.lines[n][1]) & 1;
         item.status = tb_pkg::hex_value(text.lines[n][3]);
         item.mask = tb_pkg::hex_value(text.lines[n][4]);
+        item.offer_first = number(text.lines[n][5]);
+        item.offer_last = number(text.lines[n][6]);
         for (int q = 0; q < FRAME_BLOCKS; q++)
-        item.frames[q] = tb_pkg::hex_value(text.lines[n][5+q]);
+        item.frames[q] = tb_pkg::hex_value(text.lines[n][7+q]);
         commits[key_of(epoch, kind, number(text.lines[n][2]))] = item;
         commits_expected[count_key(epoch, kind)] += 1;
       end

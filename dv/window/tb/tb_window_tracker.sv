@@ -136,9 +136,44 @@ module tb_window_tracker
     end
   endfunction
 
+  // First offer of a commit packet against the cycles the case allows for its window
+  bit offer_seen;
+
+  function automatic void check_offer();
+    tb_window_pkg::sent_window_t window;
+    tb_window_pkg::commit_item expected;
+    string key;
+    longint since;
+    if (tb_window_pkg::in_flight.size() == 0) return;
+    window = tb_window_pkg::in_flight[0];
+    key = tb_window_pkg::key_of(window.epoch, window.kind, window.index);
+    if (!tb_window_pkg::tc.commits.exists(key) || !tb_window_pkg::window_last.exists(key)) return;
+    expected = tb_window_pkg::tc.commits[key];
+    if (expected.offer_last < 0) return;
+    since = tb_pkg::cycle - tb_window_pkg::window_last[key];
+    tb_pkg::check(since >= longint'(expected.offer_first) && since <= longint'(expected.offer_last),
+                  $sformatf(
+                  "segment %0d %s commit %0d (seq %04h): first beat offered %0d cycles after the window's last beat, expected %0d to %0d",
+                  window.epoch,
+                  tb_window_pkg::type_name(
+                      window.kind
+                  ),
+                  window.index,
+                  window.seq,
+                  since,
+                  expected.offer_first,
+                  expected.offer_last
+                  ));
+  endfunction
+
   // verilator lint_off BLKSEQ
   always @(posedge clk) begin
+    if (rst_n && m_commit_tvalid && beat == 0 && !offer_seen && tb_window_pkg::tc != null) begin
+      check_offer();
+      offer_seen = 1;
+    end
     if (!rst_n) begin
+      offer_seen = 0;
       beat = 0;
       tb_window_pkg::commit_beat = 0;
       tb_window_pkg::events[tb_window_pkg::EV_COMMIT_BEATS] = 0;
@@ -161,6 +196,7 @@ module tb_window_tracker
       end else begin
         check_commit(m_commit_tdata);
         beat = 0;
+        offer_seen = 0;
       end
       tb_window_pkg::commit_beat = beat;
     end
