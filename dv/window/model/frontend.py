@@ -279,6 +279,8 @@ class Answer:
     fate: str = "applied"
     extra: bool = False
     late: bool = False
+    # cycles after the window's last syndrome beat in which its commit packet may start
+    offer: tuple = None
 
 
 @dataclass
@@ -332,6 +334,7 @@ class FrontEnd:
         self.errors = set()
         self.windows = {t: [] for t in TYPES}
         self.drained = 0
+        self.walked = 0
 
     # intake
     def admit(self, rnd):
@@ -417,7 +420,8 @@ class FrontEnd:
 
     def step_type(self, t, decoder):
         g = self.g
-        for e_index, exp in enumerate(self.experiments):
+        for e_index in range(self.walked, len(self.experiments)):
+            exp = self.experiments[e_index]
             b = 0
             while True:
                 if exp.final is not None:
@@ -466,6 +470,16 @@ class FrontEnd:
         self.counters["CNT_WINDOWS"] = total
         self.counters["CNT_COMMITS"] = total
         self.counters["CNT_DRAINED"] = self.drained
+        return self
+
+    def reconfigure(self, geom):
+        """New geometry registers between two runs of one segment. A geometry write is taken only
+        with no round in the ring, so every experiment so far must be closed and committed, and
+        the next run starts a new experiment."""
+        assert not self.open and self.rounds_in_ring() == 0
+        self.g = geom
+        self.enabled = not geom.problems(self.lanes)
+        self.walked = len(self.experiments)
         return self
 
     # registers after the traffic

@@ -1,0 +1,189 @@
+"""How the windows in flight end, from the beats on s_cor and the cycles of the packets.
+
+The rest of the model takes each window's fate as given. Where a case needs the fate to follow
+from cycles (a correction cut by a reset of the decoder alone, or a tlast right at the time-out),
+we replay the Corrections section of the interface specification here, beat by beat. Cycles are
+the rising edges at which the front end accepts a beat, so a window whose last syndrome beat was
+accepted in cycle s takes a first beat up to cycle s + TIMEOUT and a tlast up to cycle
+s + TIMEOUT + 24.
+
+A first beat in cycle s + TIMEOUT + 1 is taken here as too late for its window, because the
+window is lost in that cycle. The specification's rule for a first beat meeting the time-out
+reads as the one for cycle s + TIMEOUT, and no case aims at the cycle after it. The post-reset
+drain is left out: the cases that use this start their windows after it.
+"""
+
+from dataclasses import dataclass, field
+
+COR_BEATS = 25
+TLAST_EXTRA = COR_BEATS - 1
+REJECTED_BIT = 19
+
+# commit packet after a loss at a time-out, with m_commit ready and TIMEOUT not written
+COMMIT_AFTER_LOSS = 3
+COMMIT_BOUND_EXTRA = 48
+
+
+@dataclass
+class Sent:
+    """A window packet: its sequence number and the cycle of its last beat."""
+
+    seq: int
+    last: int
+
+
+@dataclass
+class Beat:
+    cycle: int
+    seq: int
+    last: bool = False
+    status: int = 0
+
+
+@dataclass
+class Outcome:
+    fate: str = None
+    cycle: int = None
+    taken: int = None
+
+
+@dataclass
+class Link:
+    """Every window's outcome, the corrections drained and counted, and the flags they set."""
+
+    outcomes: list
+    drained: int = 0
+    rest_beats: int = 0
+    flags: set = field(default_factory=set)
+
+
+def first_beat_limit(window, timeout):
+    return window.last + timeout
+
+
+def tlast_limit(window, timeout):
+    return window.last + timeout + TLAST_EXTRA
+
+
+def settle(windows, beats, timeout):
+    """Replays the beats against the windows, which are listed in the order they were sent.
+
+    A window is in flight from the cycle after its last beat. Only the oldest window in flight
+    that has no correction runs its first-beat timer, so a younger one whose limit has passed
+    is lost in the cycle it becomes the oldest (the cycle of such a loss is the earliest the
+    rules allow, and no case depends on it). A taken correction keeps its window's timer
+    running until its tlast.
+    """
+    outcomes = [Outcome() for _ in windows]
+    link = Link(outcomes)
+    state = "idle"
+    store = None
+    count = 0
+
+    def lose(index, cycle):
+        outcomes[index].fate = "timeout"
+        outcomes[index].cycle = cycle
+        link.flags.add("TIMEOUT")
+
+    def waiting(cycle):
+        return [k for k, w in enumerate(windows)
+                if w.last < cycle and outcomes[k].fate is None and outcomes[k].taken is None]
+
+    def expire(until, tlast_until=None):
+        """Losses at a time-out up to and including cycle until, and those of taken corrections
+        up to tlast_until."""
+        nonlocal state, store
+        tlast_until = until if tlast_until is None else tlast_until
+        while True:
+            candidates = []
+            if store is not None and outcomes[store].fate is None:
+                limit = tlast_limit(windows[store], timeout) + 1
+                if limit <= tlast_until:
+                    candidates.append((limit, "tlast", store))
+            open_ones = [k for k in range(len(windows)) if outcomes[k].fate is None and outcomes[k].taken is None]
+            if open_ones:
+                oldest = open_ones[0]
+                since = max([first_beat_limit(windows[oldest], timeout) + 1]
+                            + [outcomes[k].cycle if outcomes[k].taken is None else outcomes[k].taken
+                               for k in range(oldest)])
+                candidates.append((since, "first", oldest))
+            candidates = [c for c in candidates if c[1] == "tlast" or c[0] <= until]
+            if not candidates:
+                return
+            cycle, kind, index = min(candidates)
+            lose(index, cycle)
+            if kind == "tlast":
+                state, store = "rest", None
+
+    for beat in sorted(beats, key=lambda b: b.cycle):
+        # a tlast time-out in this cycle comes first, so the beat is part of the rest, while a
+        # first-beat time-out in this cycle gives way to a skip by this beat
+        expire(beat.cycle - 1, beat.cycle)
+        if state == "rest":
+            link.rest_beats += 1
+            if beat.last:
+                state = "idle"
+            continue
+        if state == "drain":
+            if beat.last:
+                state = "idle"
+            continue
+        if state == "store":
+            count += 1
+            if beat.last:
+                decide(outcomes[store], beat, count, link)
+                state, store = "idle", None
+            continue
+
+        # first beat of a correction
+        match = [k for k in waiting(beat.cycle)
+                 if windows[k].seq == beat.seq and beat.cycle <= first_beat_limit(windows[k], timeout)]
+        if not match:
+            link.drained += 1
+            link.flags.add("UNMATCHED")
+            state = "idle" if beat.last else "drain"
+            continue
+        index = match[0]
+        for older in waiting(beat.cycle):
+            if older < index:
+                outcomes[older].fate = "skipped"
+                outcomes[older].cycle = beat.cycle
+                link.flags.add("SKIPPED")
+        outcomes[index].taken = beat.cycle
+        store, count = index, 1
+        state = "store"
+        if beat.last:
+            decide(outcomes[store], beat, count, link)
+            state, store = "idle", None
+
+    expire(float("inf"))
+    return link
+
+
+def decide(outcome, beat, count, link):
+    outcome.cycle = beat.cycle
+    if count != COR_BEATS:
+        outcome.fate = "malformed"
+    elif beat.status >> REJECTED_BIT & 1:
+        outcome.fate = "rejected"
+    else:
+        outcome.fate = "applied"
+        return
+    link.flags.add(outcome.fate.upper())
+
+
+def correction(first, seq, beats=COR_BEATS, stall=0, cut=False, status=0):
+    """Beats of one correction: back to back from cycle first, with stall idle cycles before the
+    last beat, and no tlast when cut."""
+    out = []
+    for b in range(beats):
+        cycle = first + b + (stall if b == beats - 1 else 0)
+        last = b == beats - 1 and not cut
+        out.append(Beat(cycle, seq, last, status if last else 0))
+    return out
+
+
+def commit_bound(timeout, other_len, other_rb, w, c):
+    """Latest first commit beat of a window lost at a time-out, in cycles after its last
+    syndrome beat."""
+    return timeout + other_len + (w - c) * other_rb + COMMIT_BOUND_EXTRA

@@ -1,0 +1,123 @@
+"""Time-outs and cut corrections, worked by hand from the Corrections section."""
+
+from .corrections import COR_BEATS, Beat, Sent, commit_bound, correction, settle
+
+T = 1200
+REJECTED = 1 << 19
+
+
+def fates(link):
+    return [o.fate for o in link.outcomes]
+
+
+def test_correction_in_time_is_applied():
+    link = settle([Sent(1, 100)], correction(400, 1), T)
+    assert fates(link) == ["applied"]
+    assert link.drained == 0 and not link.flags
+
+
+def test_first_beat_at_the_limit_runs_to_the_tlast_limit():
+    # taken at s + T with 25 back-to-back beats, so the tlast lands on s + T + 24
+    link = settle([Sent(1, 100)], correction(100 + T, 1), T)
+    assert fates(link) == ["applied"]
+    assert link.outcomes[0].cycle == 100 + T + 24
+
+
+def test_no_correction_times_out_the_cycle_after_the_limit():
+    link = settle([Sent(1, 100)], [], T)
+    assert fates(link) == ["timeout"] and link.outcomes[0].cycle == 100 + T + 1
+    assert link.flags == {"TIMEOUT"}
+
+
+def test_late_correction_is_drained_and_counted():
+    link = settle([Sent(1, 100)], correction(100 + T + 40, 1), T)
+    assert fates(link) == ["timeout"]
+    assert link.drained == 1 and link.flags == {"TIMEOUT", "UNMATCHED"}
+
+
+def test_tlast_exactly_at_the_limit_ends_normally():
+    # first beat 300 cycles early, 24 beats, then the tlast held to s + T + 24
+    link = settle([Sent(1, 0)], correction(T - 300, 1, stall=300), T)
+    assert link.outcomes[0].taken == T - 300
+    assert fates(link) == ["applied"] and link.outcomes[0].cycle == T + 24
+
+
+def test_tlast_one_cycle_late_is_a_time_out_and_the_rest_is_not_counted():
+    link = settle([Sent(1, 0)], correction(T - 300, 1, stall=301), T)
+    assert fates(link) == ["timeout"] and link.outcomes[0].cycle == T + 25
+    assert link.rest_beats == 1 and link.drained == 0 and link.flags == {"TIMEOUT"}
+
+
+def test_cut_correction_times_out_at_its_tlast_limit():
+    link = settle([Sent(1, 0)], correction(100, 1, beats=10, cut=True), T)
+    assert fates(link) == ["timeout"] and link.outcomes[0].cycle == T + 25
+    assert link.drained == 0
+
+
+def test_next_correction_after_a_cut_is_drained_as_the_rest():
+    # the second window goes out after the first is committed, and its correction ends the
+    # rest; the third window's correction is matched as usual
+    windows = [Sent(1, 0), Sent(2, T + 60), Sent(3, 2 * T + 200)]
+    beats = (correction(100, 1, beats=10, cut=True) + correction(T + 100, 2)
+             + correction(2 * T + 260, 3))
+    link = settle(windows, beats, T)
+    assert fates(link) == ["timeout", "timeout", "applied"]
+    assert [o.cycle for o in link.outcomes[:2]] == [T + 25, 2 * T + 61]
+    assert link.rest_beats == COR_BEATS and link.drained == 0 and link.flags == {"TIMEOUT"}
+
+
+def test_next_correction_inside_the_limit_makes_the_cut_one_malformed():
+    windows = [Sent(1, 0), Sent(2, 20)]
+    beats = correction(100, 1, beats=10, cut=True) + correction(300, 2)
+    link = settle(windows, beats, T)
+    assert fates(link) == ["malformed", "timeout"]
+    assert link.outcomes[0].cycle == 324 and link.outcomes[1].cycle == 20 + T + 1
+
+
+def test_two_types_cut_with_the_second_packet_dropped():
+    # X cut at 100 cycles, Z's packet dropped by the same reset of the decoder
+    link = settle([Sent(1, 0), Sent(2, 13)], correction(100, 1, beats=10, cut=True), T)
+    assert fates(link) == ["timeout", "timeout"]
+    assert link.outcomes[1].cycle == 13 + T + 1 and link.outcomes[0].cycle == T + 25
+
+
+def test_rest_then_skip_of_the_window_it_ate():
+    # the X correction after the cut is eaten as the rest, so the Z correction behind it skips
+    # the X window
+    windows = [Sent(1, 0), Sent(2, 13), Sent(3, T + 100), Sent(4, T + 113)]
+    beats = (correction(100, 1, beats=10, cut=True) + correction(T + 200, 3)
+             + correction(T + 225, 4))
+    link = settle(windows, beats, T)
+    assert fates(link) == ["timeout", "timeout", "skipped", "applied"]
+    assert link.outcomes[2].cycle == T + 225 and link.flags == {"TIMEOUT", "SKIPPED"}
+
+
+def test_skip_wins_over_a_time_out_in_the_same_cycle():
+    windows = [Sent(1, 0), Sent(2, 20)]
+    link = settle(windows, correction(T + 1, 2), T)
+    assert fates(link) == ["skipped", "applied"]
+
+
+def test_malformed_wins_over_rejected():
+    link = settle([Sent(1, 0)], correction(50, 1, beats=24, status=REJECTED), T)
+    assert fates(link) == ["malformed"] and link.flags == {"MALFORMED"}
+    link = settle([Sent(1, 0)], correction(50, 1, status=REJECTED), T)
+    assert fates(link) == ["rejected"]
+
+
+def test_unmatched_correction_is_drained():
+    link = settle([Sent(1, 0)], correction(50, 7) + correction(100, 1), T)
+    assert fates(link) == ["applied"] and link.drained == 1
+
+
+def test_commit_bound():
+    # one type: the other type has no table and no rows
+    assert commit_bound(2048, 0, 0, 2, 1) == 2048 + 48
+    assert commit_bound(1200, 96, 2, 6, 3) == 1200 + 96 + 6 + 48
+
+
+def test_beats_of_a_stalled_correction():
+    beats = correction(10, 5, stall=3)
+    assert [b.cycle for b in beats[-2:]] == [33, 37] and beats[-1].last
+    assert not any(b.last for b in correction(10, 5, beats=10, cut=True))
+    assert beats[0] == Beat(10, 5, False, 0)
