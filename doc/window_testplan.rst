@@ -33,6 +33,31 @@ that cannot go two ways:
 ``CNT_DRAINED`` is the model's count of unmatched corrections plus the stale corrections the
 testbench sent after each reset.
 
+Cut corrections and the time-out of a taken correction
+------------------------------------------------------
+
+The specification gives the time-outs in exact cycles. A window whose last syndrome beat is
+accepted in cycle ``s`` takes a first beat up to cycle ``s + TIMEOUT`` and a ``tlast`` up to
+cycle ``s + TIMEOUT + 24``. A window lost at the second limit has the rest of its correction
+drained up to the next ``tlast``, whichever correction that belongs to, without a flag or a
+count. ``dv/window/model/corrections.py`` replays these rules beat by beat for the cases where a
+fate hangs on them, and its own tests work the limits, a cut correction, the rest meeting the
+next correction and the meets of a skip with a time-out by hand.
+
+The cases that use it lay their packets and corrections out on a rough timeline, with the
+decoder model's delays and a guess at the emitter's latency and at the gap between an X and a Z
+packet, which the specification leaves open. Each case is laid out with three latencies and two
+gaps, and it is built only if all six give the same fates and loss cycles. A reset of the
+decoder alone is a cut answer of the decoder model (``dv/window/case_format.rst``): ten column
+beats without ``tlast``, after which the model drops every packet it holds.
+
+For every window lost at a time-out the tracker checks the cycle of the commit packet's first
+offer against the specification. In a one-type geometry the window is alone, so the commit must
+start exactly three cycles after the loss (``s + TIMEOUT + 4`` without a correction and
+``s + TIMEOUT + 28`` with a cut one). With two types it must start by
+``s + TIMEOUT + LEN + (W − C) · RB + 48`` of the other type. These cases keep ``m_commit``
+ready and ``TIMEOUT`` unwritten after the enable.
+
 Register values in time
 -----------------------
 
@@ -251,6 +276,36 @@ Cases
      - rounds 12 to 20 cycles apart and every correction 20 cycles after its packet, with
        ``W = 6``, ``C = 5`` and ``RB = 2``, so that the intake writes a row of a type while the
        commit engine updates that type's boundary rows
+   * - ``decoder_reset_hang_one_type``
+     - ``W = 2``, ``C = 1``, ``RB_X = 1``, ``RB_Z = 0``, ``Z = 16``, ``TIMEOUT`` 2048, empty
+       tables, ten one-beat rounds 50 cycles apart with no final round. The decoder sends ten
+       beats of window 1's correction 100 cycles after its packet and is reset, and answers
+       nothing more. Window 1 is lost at ``s + TIMEOUT + 25``, every later window at its
+       time-out, each commit three cycles after its loss, and the run goes on for about ten
+       ``TIMEOUT`` periods
+   * - ``decoder_reset_hang_two_types``
+     - the same with ``RB_Z = 1``, where the decoder's reset also drops the Z packet it holds.
+       Both windows are lost, each commit within the bound, and the later pairs time out in turn
+   * - ``decoder_reset_rest_drain_one_type``
+     - a cut correction as above with ``TIMEOUT`` 1200, 12 rounds and a final round, and a
+       decoder that answers again after its reset. The next window's correction is drained as the
+       rest of the cut one, so that window times out, one is rejected and the rest are applied
+   * - ``decoder_reset_rest_drain_two_types``
+     - the same with two types. After the cut X window and the dropped Z window are lost, the
+       next X correction is drained as the rest and the Z correction behind it skips that X
+       window
+   * - ``correction_tlast_limit``
+     - one type at ``TIMEOUT`` 1200: a ``tlast`` accepted exactly ``TIMEOUT + 24`` cycles after
+       the window's last beat, after a stall and after a first beat at exactly ``TIMEOUT``, is
+       applied, and one cycle later the window is lost at a time-out, its commit three cycles
+       after the loss, and the status beat is drained without a count
+   * - ``ring_wrap_rb_zero``
+     - ``RB_X = 1``, ``RB_Z = 0``, ``W = 2``, ``C = 1``, ``Z = 16``, 32 rounds in one experiment,
+       all committed, then a disable, ``GEOMETRY`` with ``RB_Z = 1``, an enable and 12 more
+       rounds, whose Z rows wrap the ring
+   * - ``long_rounds``
+     - ``RB_X = RB_Z = 1`` and rounds of 16, 18 and 34 beats, each followed by a round of the
+       right length
    * - ``joined_decoder``
      - the front end joined to ``cbp_top`` with the decoder's model in the loop, ten Z-basis
        memory experiments at ``p = 0.01``; the logical failure count is in the case file
@@ -266,7 +321,8 @@ Cases
 The model's own tests (``python3 -m pytest dv/window/model``) check it against facts that do not
 come from it: zero detectors in a noiseless experiment, two detectors from one measurement
 error, clean later windows after correct commits, the worked example of the specification
-(``RB = 1``, ``W = 3``, ``C = 2``) and a table-walk rotation worked by hand. They also check
+(``RB = 1``, ``W = 3``, ``C = 2``), a table-walk rotation and the time-out cycles of
+``corrections.py``, each worked by hand. They also check
 that the committed case files are what the generator writes. The tests of the trace checks feed
 the register check short hand-made traces with right and wrong values, read a table image back
 into the table it came from, and replay a plain decoder-model run at its own arrival cycles.

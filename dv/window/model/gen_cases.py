@@ -116,16 +116,18 @@ class DecoderPlan:
         delay = extra.get("delay", int(self.rng.integers(DELAY_MIN, DELAY_MAX + 1)))
         entry = {"delay": delay, "columns": [hex64(c) for c in columns], "converged": int(converged),
                  "fate": behaviour, "beats": extra.get("beats", 25), "extra": bool(extra.get("extra", False))}
+        if extra.get("stall"):
+            entry["stall"] = extra["stall"]
         if behaviour == "normal":
-            fate = "applied"
+            fate = extra.get("expect", "applied")
         elif behaviour == "rejected":
-            fate = "rejected"
+            fate = extra.get("expect", "rejected")
             entry["columns"] = [hex64(0)] * 24
             entry["converged"] = 0
             columns = [0] * 24
         elif behaviour == "malformed":
-            fate = "malformed"
-        elif behaviour == "missing":
+            fate = extra.get("expect", "malformed")
+        elif behaviour in ("missing", "cut"):
             fate = extra["expect"]
         elif behaviour == "late":
             fate = "timeout"
@@ -134,7 +136,8 @@ class DecoderPlan:
             raise ValueError(behaviour)
         entry["expected_fate"] = fate
         self.entries[kind].append(entry)
-        return Answer(columns, int(converged), fate, extra=entry["extra"], late=behaviour == "late")
+        return Answer(columns, int(converged), fate, extra=entry["extra"], late=behaviour == "late",
+                      offer=extra.get("offer"))
 
 
 def random_columns(rng, z, cols, density=0.05, junk=True):
@@ -202,8 +205,8 @@ class Case:
                      "max_cycles": 0, "segments": []}
         self.cycles = 0
 
-    def segment(self, geom, rounds, plan, host, reset=None, complete=True, gaps=None, lanes=64):
-        front = FrontEnd(geom, lanes).run(rounds, plan)
+    def segment(self, geom, rounds, plan, host, reset=None, complete=True, gaps=None, lanes=64, front=None):
+        front = front or FrontEnd(geom, lanes).run(rounds, plan)
         gaps = gaps or [0] * len(rounds)
         seg = {
             "reset": reset or {"cycles": 4, "at": None, "access": None},
@@ -223,10 +226,17 @@ class Case:
     def expect(front):
         syn = syndrome_expect(front)
         com = commit_expect(front)
+        commits = {t: [] for t in TYPES}
+        for t in TYPES:
+            for window, p in zip(front.windows[t], com[t]):
+                packet = {"frame": [hex64(b) for b in p["frame"]], "status": hex64(p["status"]),
+                          "status_mask": hex64(p["status_mask"])}
+                if window.answer.offer is not None:
+                    packet["offer"] = list(window.answer.offer)
+                commits[t].append(packet)
         return {
             "syn": {t: [{"beats": [hex64(b) for b in p["beats"]], "slot": p["slot"]} for p in syn[t]] for t in TYPES},
-            "commit": {t: [{"frame": [hex64(b) for b in p["frame"]], "status": hex64(p["status"]),
-                            "status_mask": hex64(p["status_mask"])} for p in com[t]] for t in TYPES},
+            "commit": commits,
         }
 
     def finish(self):
@@ -1015,6 +1025,8 @@ def build_cases():
     cases += antecedent_cases()
     from .gen_table_cases import table_cases
     cases += table_cases()
+    from .gen_cut_cases import cut_cases
+    cases += cut_cases()
     return cases
 
 

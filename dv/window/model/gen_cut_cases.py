@@ -1,0 +1,300 @@
+"""Cases of corrections cut by a reset of the decoder alone, of a tlast at the time-out, and of
+the geometry and round lengths that tripped the checkers, written by gen_cases.py.
+
+Where a fate depends on cycles, we lay the packets and corrections out on a rough timeline and
+let corrections.settle decide. The emitter's latency and the gap between an X and a Z packet
+are not in the specification, so every case is laid out with several of each, and the case is
+built only if all of them give the same fates and the same loss cycles.
+"""
+
+import numpy as np
+
+from . import corrections
+from .corrections import commit_bound, correction, settle, Sent
+from .frontend import REG, STATUS_BITS, TYPES, Answer, FrontEnd, Geometry, Round
+from .gen_cases import (Case, DecoderPlan, config_commands, enable_commands, final_commands, random_columns,
+                        random_rounds, random_table, standard_host, wait_idle)
+
+TIMEOUT_RESET = 2048
+TIMEOUT_FLOOR = 1200
+ROUND_GAP = 50
+CUT_DELAY = 100
+CUT_BEATS = 10
+SYN_BEATS = 12
+REJECTED = 1 << corrections.REJECTED_BIT
+# emitter latency from a commit to the next packet's last beat, and the X to Z packet gap
+LATENCIES = (20, 80, 300)
+TYPE_GAPS = (SYN_BEATS + 1, 40)
+
+
+def zero_answer(kind, index, window):
+    return Answer([0] * 24)
+
+
+def window_counts(geom, rounds):
+    front = FrontEnd(geom).run(rounds, zero_answer)
+    return {t: len(front.windows[t]) for t in TYPES}
+
+
+def decoder_beats(order, sent, seqs, answers):
+    """The decoder model's beats: answers in packet order, each at its delay or after the one
+    before it. A cut answer resets the decoder after its last beat, which drops every packet it
+    holds by then."""
+    beats = []
+    free = 0
+    reset_at = None
+    for key in order:
+        answer = answers[key]
+        if answer["fate"] == "missing":
+            continue
+        if reset_at is not None and sent[key] <= reset_at:
+            continue
+        start = max(sent[key] + answer["delay"], free)
+        status = REJECTED if answer["fate"] == "rejected" else 0
+        cut = answer["fate"] == "cut"
+        these = correction(start, seqs[key], answer.get("beats", corrections.COR_BEATS), answer.get("stall", 0),
+                           cut, status)
+        beats += these
+        free = these[-1].cycle + 1
+        if cut:
+            reset_at = these[-1].cycle
+    return beats
+
+
+def lay_out(geom, counts, answers, latency, type_gap):
+    """Send cycles that agree with the decisions they lead to, and the settled link."""
+    kinds = geom.decoded()
+    keys = [(t, k) for t in kinds for k in range(counts[t])]
+    sent = {key: 0 for key in keys}
+    for _ in range(100):
+        order = sorted(keys, key=lambda key: (sent[key], kinds.index(key[0]), key[1]))
+        seqs = {key: n + 1 for n, key in enumerate(order)}
+        link = settle([Sent(seqs[key], sent[key]) for key in order],
+                      decoder_beats(order, sent, seqs, answers), geom.timeout)
+        decided = {key: link.outcomes[n].cycle for n, key in enumerate(order)}
+
+        # commits leave in send order, and a type's next packet follows its commit
+        committed = {}
+        previous = 0
+        for key in order:
+            committed[key] = max(decided[key], previous) + 1
+            previous = committed[key]
+        wanted = {}
+        for t, k in keys:
+            wanted[(t, k)] = 0 if k == 0 else committed[(t, k - 1)] + latency
+        # one packet at a time, X first
+        at = None
+        for key in sorted(keys, key=lambda key: (wanted[key], kinds.index(key[0]), key[1])):
+            if at is not None and wanted[key] < at + type_gap:
+                wanted[key] = at + type_gap
+            at = wanted[key]
+        if wanted == sent:
+            return order, sent, link
+        sent = wanted
+    raise ValueError("the timeline does not settle")
+
+
+def settled_fates(geom, counts, answers):
+    """Fate and loss offset of every window, the same under every latency and gap."""
+    seen = None
+    for latency in LATENCIES:
+        for type_gap in TYPE_GAPS:
+            order, sent, link = lay_out(geom, counts, answers, latency, type_gap)
+            result = {}
+            for n, key in enumerate(order):
+                outcome = link.outcomes[n]
+                offset = outcome.cycle - sent[key] if outcome.fate == "timeout" else None
+                result[key] = (outcome.fate, offset)
+            if seen is not None and result != seen:
+                raise ValueError(f"fates depend on the timeline: {seen} against {result}")
+            seen = result
+    return seen
+
+
+def plan_from(rng, geom, counts, answers, choose):
+    """A decoder plan whose expected fates come from the settled timeline. A window lost at a
+    time-out gets the specification's bound on its commit packet, which is exact for a window
+    alone in a one-type geometry."""
+    fates = settled_fates(geom, counts, answers)
+    kinds = geom.decoded()
+    extras = {}
+    for key, answer in answers.items():
+        fate, offset = fates[key]
+        extra = {"delay": answer["delay"], "expect": fate}
+        for name in ("beats", "stall"):
+            if name in answer:
+                extra[name] = answer[name]
+        if fate == "timeout":
+            other = [t for t in TYPES if t != key[0]][0]
+            bound = commit_bound(geom.timeout, len(geom.tables[other]) if geom.rb[other] else 0, geom.rb[other],
+                                 geom.w, geom.c)
+            alone = corrections.COMMIT_AFTER_LOSS + offset
+            extra["offer"] = (alone, alone) if len(kinds) == 1 else (0, bound)
+            assert alone <= bound
+        behaviour = answer["fate"] if answer["fate"] in ("cut", "rejected", "missing") else "normal"
+        extras[key] = (behaviour, extra)
+    return DecoderPlan(rng, choose, lambda kind, index, window: extras[(kind, index)])
+
+
+def hang_geometry(rb_z):
+    return Geometry(w=2, c=1, rb={"x": 1, "z": rb_z}, z=16, timeout=TIMEOUT_RESET)
+
+
+def paced_rounds(rng, geom, count, final):
+    tusers = [(1 if r == 0 else 0) | (2 if final and r == count - 1 else 0) for r in range(count)]
+    return random_rounds(rng, geom, count, density=0.2, tuser=tusers)
+
+
+def cut_case(name, purpose, seed, geom, rounds, answer_for, gaps=None):
+    rng = np.random.default_rng(seed)
+    counts = window_counts(geom, rounds)
+    answers = {(t, k): answer_for(t, k) for t in geom.decoded() for k in range(counts[t])}
+    plan = plan_from(rng, geom, counts, answers,
+                     lambda kind, index, window: (random_columns(rng, geom.z, 24), int(rng.integers(2))))
+    case = Case(name, purpose, seed)
+    case.segment(geom, rounds, plan, standard_host(geom), gaps=gaps or [ROUND_GAP] * len(rounds))
+    return case.finish()
+
+
+def cut_first(t, k):
+    if (t, k) == ("x", 0):
+        return {"fate": "cut", "delay": CUT_DELAY, "beats": CUT_BEATS}
+    return None
+
+
+def case_hang(rb_z):
+    rng = np.random.default_rng(2100 + rb_z)
+    geom = hang_geometry(rb_z)
+    rounds = paced_rounds(rng, geom, 10, final=False)
+
+    def answer_for(t, k):
+        if (t, k) == ("z", 0):
+            # the decoder holds this packet when it is reset, so it is never answered
+            return {"fate": "normal", "delay": 400}
+        return cut_first(t, k) or {"fate": "missing", "delay": 1}
+
+    if rb_z:
+        name = "decoder_reset_hang_two_types"
+        purpose = ("RB_X = RB_Z = 1: the decoder sends ten beats of the first X window's correction without "
+                   "tlast and is reset, dropping the Z packet it holds, and answers nothing more. The X "
+                   "window is lost at TIMEOUT + 25 and the Z window at its time-out, each commit within its "
+                   "bound, and every later window times out in turn, so the block keeps committing.")
+    else:
+        name = "decoder_reset_hang_one_type"
+        purpose = ("RB_Z = 0: the decoder sends ten beats of the first window's correction without tlast and "
+                   "is reset, and answers nothing more. The window is lost at TIMEOUT + 25 with its commit "
+                   "three cycles later, and every later window times out in turn, so the block keeps "
+                   "committing.")
+    return cut_case(name, purpose, 2100 + rb_z, geom, rounds, answer_for)
+
+
+def case_rest_drain(rb_z):
+    seed = 2110 + rb_z
+    rng = np.random.default_rng(seed)
+    geom = hang_geometry(rb_z)
+    geom.timeout = TIMEOUT_FLOOR
+    geom.tables = {t: random_table(rng, geom, geom.rb[t], 8) if geom.rb[t] else [] for t in TYPES}
+    rounds = paced_rounds(rng, geom, 12, final=True)
+
+    def answer_for(t, k):
+        if (t, k) == ("z", 0):
+            return {"fate": "normal", "delay": 400}
+        if (t, k) == ("x", 2):
+            return {"fate": "rejected", "delay": 80}
+        return cut_first(t, k) or {"fate": "normal", "delay": 100 if k == 1 else int(rng.integers(20, 700))}
+
+    if rb_z:
+        name = "decoder_reset_rest_drain_two_types"
+        purpose = ("RB_X = RB_Z = 1: the first X correction is cut by a reset of the decoder alone, which "
+                   "drops the Z packet. After both windows are lost, the next X correction is drained as the "
+                   "rest of the cut one, so the next Z correction skips that X window, and the windows after "
+                   "it are matched as usual (one rejected, the rest applied).")
+    else:
+        name = "decoder_reset_rest_drain_one_type"
+        purpose = ("RB_Z = 0: the first correction is cut by a reset of the decoder alone. After the window "
+                   "is lost at TIMEOUT + 25, the next window's correction is drained as the rest of the cut "
+                   "one without a flag or a count and that window times out, and the windows after it are "
+                   "matched as usual (one rejected, the rest applied).")
+    return cut_case(name, purpose, seed, geom, rounds, answer_for)
+
+
+def case_tlast_limit():
+    seed = 2120
+    rng = np.random.default_rng(seed)
+    geom = Geometry(w=2, c=1, rb={"x": 1, "z": 0}, z=16, timeout=TIMEOUT_FLOOR)
+    geom.tables = {"x": random_table(rng, geom, 1, 8), "z": []}
+    rounds = paced_rounds(rng, geom, 8, final=True)
+    tlast = corrections.TLAST_EXTRA
+    limits = {
+        # 24 beats early, then the tlast held to TIMEOUT + 24 and to one cycle past it
+        0: {"fate": "normal", "delay": 900, "stall": TIMEOUT_FLOOR - 900},
+        1: {"fate": "normal", "delay": 900, "stall": TIMEOUT_FLOOR - 900 + 1},
+        # taken at exactly TIMEOUT and back to back, then the same with one idle cycle
+        2: {"fate": "normal", "delay": TIMEOUT_FLOOR},
+        3: {"fate": "normal", "delay": TIMEOUT_FLOOR, "stall": 1},
+    }
+    assert limits[0]["delay"] + tlast + limits[0]["stall"] == TIMEOUT_FLOOR + tlast
+
+    def answer_for(t, k):
+        return limits.get(k, {"fate": "normal", "delay": int(rng.integers(20, 700))})
+
+    return cut_case("correction_tlast_limit", "TIMEOUT 1200 and one type: corrections whose tlast is accepted "
+                    "exactly TIMEOUT + 24 cycles after the window's last beat (after a stall, and 25 beats back "
+                    "to back from a first beat at TIMEOUT) are applied, and the same one cycle later lose the "
+                    "window at a time-out, with its commit three cycles after the loss and the status beat "
+                    "drained without a count.", seed, geom, rounds, answer_for)
+
+
+def case_ring_wrap_rb_zero():
+    seed = 2130
+    rng = np.random.default_rng(seed)
+    first = Geometry(w=2, c=1, rb={"x": 1, "z": 0}, z=16, timeout=TIMEOUT_FLOOR)
+    first.tables = {"x": random_table(rng, first, 1, 8), "z": []}
+    second = Geometry(w=2, c=1, rb={"x": 1, "z": 1}, z=16, timeout=TIMEOUT_FLOOR)
+    second.tables = {"x": first.tables["x"], "z": random_table(rng, second, 1, 8)}
+    before = paced_rounds(rng, first, 32, final=True)
+    after = paced_rounds(rng, second, 12, final=True)
+    plan = DecoderPlan(rng, lambda kind, index, window: (random_columns(rng, 16, 24), 1),
+                       lambda kind, index, window: ("normal", {"delay": int(rng.integers(20, 300))}))
+    front = FrontEnd(first).run(before, plan)
+    last_x = len(front.windows["x"]) - 1
+    front.reconfigure(second).run(after, plan)
+    enabled = 1 << STATUS_BITS["ENABLED"]
+
+    def host(front):
+        return (wait_idle() + config_commands(first) + enable_commands()
+                + [["wait_commit", "x", last_x]] + wait_idle()
+                + [["write", REG["CONTROL"], 0], ["wait_status", 0, enabled, 4000]]
+                + config_commands(second) + enable_commands() + final_commands(front))
+
+    case = Case("ring_wrap_rb_zero", "RB_X = 1 and RB_Z = 0 for 32 rounds of one experiment, all committed, so "
+                "the ring rows of both types reach their end; then disable, GEOMETRY with RB_Z = 1, enable and "
+                "12 more rounds, which wrap the rows of the type that had RB = 0.", seed)
+    # the second experiment's rounds come long after the first one's windows have committed
+    gaps = [0] * len(before) + [20000] + [0] * (len(after) - 1)
+    case.segment(second, before + after, plan, host, gaps=gaps, front=front)
+    return case.finish()
+
+
+def case_long_rounds():
+    seed = 2140
+    rng = np.random.default_rng(seed)
+    geom = Geometry(w=3, c=1, rb={"x": 1, "z": 1}, z=16, timeout=TIMEOUT_FLOOR)
+    geom.tables = {t: random_table(rng, geom, 1, 8) for t in TYPES}
+    lengths = [2, 16, 2, 18, 2, 34, 2, 2]
+    tusers = [(1 if r == 0 else 0) | (2 if r == len(lengths) - 1 else 0) for r in range(len(lengths))]
+    rounds = []
+    for length, tuser in zip(lengths, tusers):
+        beats = [int(b) for b in rng.integers(0, 1 << 62, size=length)]
+        rounds.append(Round(beats, tuser))
+    plan = DecoderPlan(rng, lambda kind, index, window: (random_columns(rng, 16, 24), 1))
+    case = Case("long_rounds", "RB_X = RB_Z = 1 and rounds of 16, 18 and 34 beats, each followed by a round of "
+                "the right length: the beats past the second are dropped, each long round sets ROUND_LENGTH "
+                "and counts once, and the next round is taken whole.", seed)
+    case.segment(geom, rounds, plan, standard_host(geom), gaps=[ROUND_GAP] * len(rounds))
+    return case.finish()
+
+
+def cut_cases():
+    return [case_hang(0), case_hang(1), case_rest_drain(0), case_rest_drain(1), case_tlast_limit(),
+            case_ring_wrap_rb_zero(), case_long_rounds()]
