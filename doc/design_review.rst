@@ -321,7 +321,10 @@ rule that fixes it changes when a window is decided, so it was read again in the
      - The window timer keeps running after the correction is taken. Without a ``tlast`` by
        ``TIMEOUT + 24`` cycles after the last syndrome beat the window is lost as TIMEOUT and
        the rest of the correction is drained.
-     - ``decided_in_time`` in ``cbp_window_commit_chk`` and the ``window_latency`` proof
+     - ``decoder_reset_hang_one_type``, ``decoder_reset_hang_two_types``,
+       ``decoder_reset_rest_drain_one_type``, ``decoder_reset_rest_drain_two_types`` and
+       ``correction_tlast_limit``, ``decided_in_time`` in ``cbp_window_commit_chk`` and the
+       ``window_latency`` proof
 
 Localized-statistics post-processor
 -----------------------------------

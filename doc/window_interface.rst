@@ -621,8 +621,8 @@ window codes and enables the front end again.
 Requests that meet
 ------------------
 
-* A correction's first beat and the time-out of its window in the same cycle: the correction is
-  taken.
+* A correction's first beat accepted in cycle ``s + TIMEOUT``, the last cycle before its window
+  times out: the correction is taken.
 * A time-out and a skip of one window in the same cycle: the window is lost as SKIPPED.
 * The time-outs of both windows in flight in the same cycle, one without a correction and one whose
   correction has not ended: both are lost as TIMEOUT, and ``CNT_TIMEOUT`` counts two.
