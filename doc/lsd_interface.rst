@@ -427,30 +427,49 @@ sequence number is remembered as the last cut export (see Last cut export).
 A buffer is released when its export is no longer needed. There are three rules:
 
 (a) In the cycle ``a`` in which a correction with the export's sequence number is classified as
-    anything but a job.
+    anything but a job, unless a correction classified as a job in an earlier cycle carries that
+    number in cycle ``a``.
 (b) In the cycle the job of a correction with the export's sequence number ends, which is the
     cycle ``T`` in which the egress takes its result. A job that is passed through at its
     deadline without starting ends in the cycle it is dispatched as a pass-through, the first
     cycle at or after ``D`` in which it is the oldest entry not yet dispatched.
 (c) In the first cycle in which the export is complete, no entry of the correction queue carries
-    its sequence number, and a correction with a later sequence number has been classified in an
-    earlier cycle. That classification counts only if it came in or after the cycle of the
-    export's first beat. Such an export is stray and counts in ``CNT_EXPORT_FREED``.
+    its sequence number, and a correction with another sequence number has been classified in an
+    earlier cycle, in or after the cycle of the export's first beat. Such an export is stray and
+    counts in ``CNT_EXPORT_FREED``.
 
 Rules (a) and (b) act on every buffer with that sequence number, complete or still arriving. A
 buffer that is still arriving is released in the cycle its ``tlast`` is accepted. An export
 whose first beat is accepted in cycle ``a`` counts as arriving for the correction classified in
-that cycle, both for rule (a) and as the later classification of rule (c). An export whose first
-beat is accepted in the cycle of a rule (b) release is not released by it, and is left to rule
-(c). A correction that takes a free entry carries its sequence number in the queue from the
-cycle after its first beat up to and including the cycle its status beat is accepted on
-``m_cor``. Rule (c) releases at most one buffer per cycle, the lower-numbered one first. A
-released buffer is free from the next cycle. A sequence number ``n`` is later than ``o`` when
-``(n − o) mod 2^16`` is between 1 and 32767.
+that cycle, both for rule (a) and as the classification of rule (c). An export whose first beat
+is accepted in the cycle of a rule (b) release is not released by it, and is left to rule (c).
+Rule (c) releases at most one buffer per cycle, the lower-numbered one first. A released buffer
+is free from the next cycle.
 
-We expect rule (c) to fire only after resets and under backpressure on ``s_post``, because the
-decoder starts an export one cycle before the correction it belongs to, and rule (a) or (b)
-releases it.
+A correction carries its sequence number in the queue from the cycle after its first beat up to
+and including the cycle its status beat is accepted on ``m_cor``. A packet that is cut carries
+its number from the cycle after its first beat up to and including the cycle it is cut, and a
+packet that takes over a cut packet's entry carries its own from the cycle after its first beat,
+like any other. So when a beat in cycle ``x`` cuts correction 0x40 by starting 0x41, 0x40 is
+carried up to and including ``x`` and 0x41 from ``x + 1``. A packet whose first beat finds no
+free entry carries no number.
+
+A started job reads its buffer from its start ``s`` up to its ``T``, and only its own rule (b)
+releases that buffer. Rules (a) and (c) leave it, because the job's queue entry carries its
+number. A job with the same number that is passed through at its deadline in that time releases
+the other buffers with that number by rule (b), but not this one. Rule (a) also leaves the
+export of a job that is classified and still waiting, so a correction that repeats a job's
+number (which a host error can cause) never takes the job's export. The buffers it leaves are
+released by rule (b) of the job, or by rule (c).
+
+Rule (c) does not depend on the order of sequence numbers, so a stray is released also when the
+numbering restarts after a reset of the decoder. A stray that is complete and whose number no
+queue entry carries is released no later than the cycle after the next classification of a
+correction with any other number, or a cycle after that when the other buffer goes first.
+
+We expect rule (c) to fire only after resets, under backpressure on ``s_post`` and for repeated
+sequence numbers, because the decoder starts an export one cycle before the correction it
+belongs to, and rule (a) or (b) releases it.
 
 
 Matching and classification
@@ -779,9 +798,25 @@ Deadline
 ~~~~~~~~
 
 With ``m_cor_tready`` held high, the first beat of every correction is offered no later than
-cycle ``a + POST_BUDGET + 25``, and its status beat leaves no later than
-``a + POST_BUDGET + 49``. This holds because every entry is ready by its ``D``, the decoder's
-corrections arrive at least 25 cycles apart, and the egress spends exactly 25 cycles on each.
+cycle ``a + POST_BUDGET + 25`` while ``POST_BUDGET`` is not lowered with corrections queued, and
+its status beat leaves no later than ``a + POST_BUDGET + 49``. This holds because every entry is
+ready by its ``D``, the decoder's corrections arrive at least 25 cycles apart, and the egress
+spends exactly 25 cycles on each.
+
+A correction behind a job that captured a larger ``POST_BUDGET`` can leave later than its own
+bound, because entries are dispatched and sent in queue order. The bound that holds at every
+setting is a chain over the corrections in arrival order. The first beat of correction ``j`` is
+offered no later than cycle ``B_j``, and its status beat leaves no later than ``B_j + 24``,
+where ``P_j`` is its captured ``POST_BUDGET`` and
+
+* ``B_j = a_j + P_j + 25`` when every earlier correction has been freed in or before cycle
+  ``a_j``,
+* ``B_j = max(a_j + P_j + 25, B_(j−1) + 25)`` otherwise, with ``B_(j−1)`` the bound of the
+  correction before it.
+
+For example, if job A captures 1,000 and correction B arrives 25 cycles behind it with 64, B's
+first beat is due by ``a_A + 1,050`` rather than ``a_B + 89``. While ``POST_BUDGET`` is not
+lowered with corrections queued, every ``B_j`` is ``a_j + P_j + 25``.
 
 A window front end in front of this block and the decoder needs a ``TIMEOUT`` above the
 decoder's ``BUDGET`` plus ``POST_BUDGET`` plus 50. With the reset values of all three blocks this
@@ -1009,15 +1044,27 @@ Requests that meet
    * - the first beat of an export and the status beat of a correction in one cycle ``a``
      - the export counts as arriving for that correction. Export 0x200 beginning in the cycle of
        the status beat of converged correction 0x200 is released at its ``tlast`` by rule (a).
-       A correction with a later number counts for rule (c) of the export
-   * - a stray export that is complete when a correction with a later number is classified in
+       A correction with another number counts for rule (c) of the export
+   * - a stray export that is complete when a correction with another number is classified in
        cycle ``a``
      - rule (c) releases the buffer in cycle ``a + 1`` at the earliest, and it is free from
-       ``a + 2``. For example, stray export 0x12F is released in ``a + 1`` when correction 0x130
+       ``a + 2``. For example, stray export 0x6000 is released in ``a + 1`` when correction 0x0001
        is classified in ``a``, and an export whose first beat comes in ``a + 1`` waits
    * - the first beat of an export in the cycle a job with its number ends or is passed through
        at its deadline
      - rule (b) does not release it, and the buffer waits for rule (c)
+   * - a correction that is not a job, classified in cycle ``a`` while a queue entry classified
+       as a job carries its number
+     - rule (a) does not act. The buffers with that number stay for rule (b) of the job, or for
+       rule (c)
+   * - a job passed through at its deadline while a started job with the same number still
+       holds its buffer
+     - rule (b) of the passed job releases the other buffers with that number, not the started
+       job's
+   * - a beat in cycle ``x`` that cuts an open correction by its new sequence number, and
+       rule (c)
+     - the cut packet carries its number up to and including cycle ``x``, and the new packet
+       carries its own from ``x + 1``
    * - the first beat of a correction in the cycle an entry is freed, with all 51 entries in use
      - the correction is cut at that beat, because the entry is in use up to and including its
        freeing cycle
