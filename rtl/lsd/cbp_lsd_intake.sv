@@ -68,6 +68,8 @@ module cbp_lsd_intake
   logic                                          engine_timed_q;
   logic     [     TIME_W-1:0]                    engine_deadline_q;
   logic     [      SEQ_W-1:0]                    engine_seq_q;
+  logic                                          engine_export_q;
+  logic     [      BUF_W-1:0]                    engine_buf_q;
 
   // Framer outputs
   logic                                          status_valid;
@@ -106,6 +108,8 @@ module cbp_lsd_intake
   logic     [EXPORT_BUFS-1:0]                    release_bufs;
   logic                                          release_start;
   logic     [EXPORT_BUFS-1:0]                    queued_match;
+  logic                                          job_carries;
+  logic     [EXPORT_BUFS-1:0]                    engine_reads;
 
   // Correction framer and queue RAMs
   assign room = (count_q != COR_COUNT_W'(COR_QUEUE));
@@ -349,28 +353,47 @@ module cbp_lsd_intake
     if (job_start) begin
       engine_deadline_q <= deadline_q[next_q];
       engine_seq_q <= head_seq;
+      engine_export_q <= export_present;
+      engine_buf_q <= export_buf;
     end
   end
 
   // The count wraps, so the pulse is given once per job
   assign job.deadline = engine_q && !engine_timed_q && (now_q == engine_deadline_q);
 
+  // A correction that repeats the seq of a queued job must not take the job's export, so its
+  // release is dropped. Classified entries all come from flops, and only the status beat's
+  // cycle uses the result.
+  always_comb begin
+    job_carries = 1'b0;
+    for (int i = 0; i < COR_QUEUE; i++) begin
+      job_carries = job_carries || (held_q[i] && job_q[i] && seq_q[i] == packet_seq);
+    end
+  end
+
+  // Buffer the running job reads, released only by its own end
+  always_comb begin
+    for (int b = 0; b < EXPORT_BUFS; b++) begin
+      engine_reads[b] = engine_q && engine_export_q && (engine_buf_q == BUF_W'(b));
+    end
+  end
+
   // Export buffers no longer needed: a correction classified as no job, a job that ends, and a
   // job passed through at its deadline
+  assign release_start = status_valid && !class_job && !job_carries;
+
   always_comb begin
     for (int b = 0; b < EXPORT_BUFS; b++) begin
       release_bufs[b] = buf_busy[b] && (
-          (status_valid && !class_job && buf_seq[b] == packet_seq)
+          (release_start && buf_seq[b] == packet_seq)
           || (job.done && engine_q && buf_seq[b] == engine_seq_q)
-          || (late_job && buf_seq[b] == head_seq));
+          || (late_job && !engine_reads[b] && buf_seq[b] == head_seq));
       queued_match[b] = entry_open && packet_seq == buf_seq[b];
       for (int i = 0; i < COR_QUEUE; i++) begin
         queued_match[b] = queued_match[b] || (held_q[i] && seq_q[i] == buf_seq[b]);
       end
     end
   end
-
-  assign release_start = status_valid && !class_job;
 
   // Leaving entries free their syndrome entries
   assign leave = dispatch.leave;

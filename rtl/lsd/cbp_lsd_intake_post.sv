@@ -2,7 +2,8 @@
 // An export takes the lowest free buffer at its first beat, and every 9 beats of a column are
 // gathered into one 576-bit word that is written in the next cycle. The buffers' seq and state
 // sit in flops for matching. A release of a buffer that is still arriving takes effect at its
-// tlast, and a complete buffer left behind by later corrections is freed here as stray.
+// tlast, and a complete buffer that no queued correction carries is freed here as stray once a
+// correction with another seq has been classified since its first beat.
 module cbp_lsd_intake_post
   import cbp_lsd_pkg::*;
 (
@@ -49,7 +50,6 @@ module cbp_lsd_intake_post
   localparam int unsigned ADDR_W = $clog2(WORDS);
   localparam logic [SUB_W-1:0] SUB_LAST = SUB_W'(EXP_BEATS_PER_COL - 1);
   localparam logic [COL_W-1:0] COL_LAST = COL_W'(NB_MAX - 1);
-  localparam int unsigned SERIAL_HALF = 1 << (SEQ_W - 1);
 
   typedef enum logic [1:0] {
     BUF_FREE,
@@ -57,17 +57,10 @@ module cbp_lsd_intake_post
     BUF_COMPLETE
   } buf_state_e;
 
-  // Later than in serial arithmetic: (a - b) mod 2^16 in 1 .. 32767
-  function automatic logic later(input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b);
-    logic [SEQ_W-1:0] diff;
-    diff = a - b;
-    return (diff != '0) && (diff < SEQ_W'(SERIAL_HALF));
-  endfunction
-
   // Buffers
   buf_state_e [      EXPORT_BUFS-1:0]             state_q;
   logic       [      EXPORT_BUFS-1:0][ SEQ_W-1:0] seq_q;
-  logic       [      EXPORT_BUFS-1:0]             later_q;
+  logic       [      EXPORT_BUFS-1:0]             other_seen_q;
   logic       [      EXPORT_BUFS-1:0]             doomed_q;
 
   // Framing state
@@ -201,7 +194,8 @@ module cbp_lsd_intake_post
   // Stray buffers, at most one a cycle, the lower one first
   always_comb begin
     for (int b = 0; b < EXPORT_BUFS; b++) begin
-      stray[b] = (state_q[b] == BUF_COMPLETE) && later_q[b] && !queued_match[b] && !release_bufs[b];
+      stray[b] = (state_q[b] == BUF_COMPLETE) && other_seen_q[b] && !queued_match[b]
+          && !release_bufs[b];
     end
   end
 
@@ -211,8 +205,8 @@ module cbp_lsd_intake_post
   // Buffer state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q  <= {EXPORT_BUFS{BUF_FREE}};
-      later_q  <= '0;
+      state_q <= {EXPORT_BUFS{BUF_FREE}};
+      other_seen_q <= '0;
       doomed_q <= '0;
     end else begin
       for (int b = 0; b < EXPORT_BUFS; b++) begin
@@ -225,8 +219,8 @@ module cbp_lsd_intake_post
         if (stray_pick[b]) begin
           state_q[b] <= BUF_FREE;
         end
-        if (status_valid && state_q[b] != BUF_FREE && later(status_seq, seq_q[b])) begin
-          later_q[b] <= 1'b1;
+        if (status_valid && state_q[b] != BUF_FREE && status_seq != seq_q[b]) begin
+          other_seen_q[b] <= 1'b1;
         end
       end
 
@@ -237,8 +231,8 @@ module cbp_lsd_intake_post
       // A release that met the buffer while it was arriving takes effect at its tlast
       if (accept && !discarding && !no_buf) begin
         if (start) begin
-          state_q[packet_buf]  <= BUF_FILLING;
-          later_q[packet_buf]  <= status_valid && later(status_seq, beat_seq);
+          state_q[packet_buf] <= BUF_FILLING;
+          other_seen_q[packet_buf] <= status_valid && status_seq != beat_seq;
           doomed_q[packet_buf] <= release_start && beat_seq == release_seq;
         end
         if (good_end && !doomed_q[packet_buf] && !release_bufs[packet_buf]) begin

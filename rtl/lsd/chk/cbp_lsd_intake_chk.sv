@@ -81,6 +81,9 @@ module cbp_lsd_intake_chk
   logic                               engine_q;
   time_t                              engine_deadline_q;
   logic                               engine_pulsed_q;
+  logic                               engine_export_q;
+  logic  [      BUF_W-1:0]            engine_buf_q;
+  logic  [      SEQ_W-1:0]            engine_seq_q;
 
   logic                               accept;
   logic  [      SEQ_W-1:0]            beat_seq;
@@ -139,6 +142,7 @@ module cbp_lsd_intake_chk
       entry_held_q <= '0;
       engine_q <= 1'b0;
       engine_pulsed_q <= 1'b0;
+      engine_export_q <= 1'b0;
     end else begin
       now_q <= now_q + 1'b1;
       if (accept) begin
@@ -174,6 +178,9 @@ module cbp_lsd_intake_chk
         engine_q <= 1'b1;
         engine_deadline_q <= deadline_q[next_q];
         engine_pulsed_q <= 1'b0;
+        engine_export_q <= job_has_export;
+        engine_buf_q <= job_export_buf;
+        engine_seq_q <= job_seq;
       end else begin
         if (job_done) engine_q <= 1'b0;
         if (job_deadline) engine_pulsed_q <= 1'b1;
@@ -238,6 +245,9 @@ module cbp_lsd_intake_chk
   a_deadline_pulse :
   assert property (disable iff (!rst_n) job_deadline == (engine_q && !engine_pulsed_q
                    && now_q == engine_deadline_q));
+  a_job_keeps_export :
+  assert property (disable iff (!rst_n) engine_q && engine_export_q |->
+                   buf_complete[engine_buf_q] && buf_seq[engine_buf_q] == engine_seq_q);
 
   // Antecedents
   a_post_ready_low_in_reset_antecedent :
@@ -265,6 +275,8 @@ module cbp_lsd_intake_chk
   cover property (disable iff (!rst_n) job_start);
   a_deadline_pulse_antecedent :
   cover property (disable iff (!rst_n) job_deadline);
+  a_job_keeps_export_antecedent :
+  cover property (disable iff (!rst_n) engine_q && engine_export_q);
   a_dispatch_not_before_antecedent :
   cover property (disable iff (!rst_n) dispatched);
   a_job_fields_antecedent :
