@@ -129,6 +129,7 @@ module cbp_lsd_syn_tap
   logic     [SYN_COUNT_W-1:0]                  hit_depth;
   logic     [  SYN_QUEUE-1:0][SYN_COUNT_W-1:0] depth;
   logic                                        take_hit;
+  logic                                        open_equal;
   logic     [     ADDR_W-1:0]                  read_base;
 
   // Stream side
@@ -230,11 +231,17 @@ module cbp_lsd_syn_tap
       .wdata(write_data_q)
   );
 
-  // Seq compares, one cycle behind. An entry whose seq changed in the last cycle was opened
-  // then and is still receiving its packet, so it takes no part anyway.
+  // Seq compares, one cycle behind. The entry opened in this cycle compares the incoming seq
+  // instead, because a one-beat packet is already closed in the next cycle.
+  assign open_equal = (s_syn_tuser[SEQ_W-1:0] == synq.lookup_seq);
+
   always_ff @(posedge clk) begin
     for (int i = 0; i < SYN_QUEUE; i++) begin
-      seq_equal_q[i] <= (seq_q[i] == synq.lookup_seq);
+      if (accept && first_beat && tail_q == SYN_INDEX_W'(i)) begin
+        seq_equal_q[i] <= open_equal;
+      end else begin
+        seq_equal_q[i] <= (seq_q[i] == synq.lookup_seq);
+      end
     end
   end
 
