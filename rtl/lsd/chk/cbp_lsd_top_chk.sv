@@ -58,6 +58,7 @@ module cbp_lsd_top_chk
   logic              offered_q;
   time_t             now_q;
   logic  [  PTR_W:0] dirty_q;
+  time_t             last_due_q;
 
   logic              accept;
   logic  [SEQ_W-1:0] beat_seq;
@@ -73,6 +74,8 @@ module cbp_lsd_top_chk
   logic              stall;
   sent_t             head;
   sent_t             entry;
+  logic              queued_ahead;
+  time_t             own_due;
 
   assign accept = rst_n && s_cor_tvalid && s_cor_tready;
   assign beat_seq = s_cor_tuser[SEQ_W-1:0];
@@ -89,9 +92,17 @@ module cbp_lsd_top_chk
   assign stall = rst_n && m_cor_tvalid && !m_cor_tready;
   assign head = sent_q[read_q];
 
+  // A correction queued behind one that captured a larger POST_BUDGET waits for it, so its first
+  // beat is due no earlier than 25 cycles after the one before it
+  assign queued_ahead = count_q > (PTR_W + 1)'(out_status);
+  assign own_due = now_q + time_t'(post_budget) + time_t'(COR_BEATS);
+
   always_comb begin
     entry.seq = seq_q;
-    entry.due = now_q + time_t'(post_budget) + time_t'(COR_BEATS);
+    entry.due = own_due;
+    if (queued_ahead && last_due_q + time_t'(COR_BEATS) > own_due) begin
+      entry.due = last_due_q + time_t'(COR_BEATS);
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -107,6 +118,7 @@ module cbp_lsd_top_chk
       offered_q <= 1'b0;
       now_q <= '0;
       dirty_q <= '0;
+      last_due_q <= '0;
     end else begin
       now_q <= now_q + 1'b1;
       // A stall delays every correction queued at the time and every one that queues up behind
@@ -130,6 +142,7 @@ module cbp_lsd_top_chk
       if (good) begin
         sent_q[write_q] <= entry;
         write_q <= write_q + 1'b1;
+        last_due_q <= entry.due;
       end
       if (out_status) read_q <= read_q + 1'b1;
       count_q <= count_q + (PTR_W + 1)'(good) - (PTR_W + 1)'(out_status);
@@ -208,5 +221,7 @@ module cbp_lsd_top_chk
   cover property (disable iff (!rst_n) m_cor_tvalid);
   a_first_beat_in_time_plain_antecedent :
   cover property (disable iff (!rst_n) count_q != '0 && dirty_q == '0 && !offered_q);
+  due_after_previous :
+  cover property (disable iff (!rst_n) good && dirty_q == '0 && entry.due != own_due);
 
 endmodule
