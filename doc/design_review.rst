@@ -303,7 +303,9 @@ Localized-statistics post-processor
 The post-processor's plan was reviewed in the same way before its RTL was written. The reviewer
 worked cases through it against the decoder's stream, image, bank and reset rules and
 recomputed its budgets. The findings below were fixed in the plan and are part of the
-post-processor's interface specification. The tests are the cases in ``dv/lsd/tests/cases``.
+post-processor's interface specification. LR-6 to LR-9 were found later, by tests written from
+the specification and run against the RTL, and were fixed in both. The tests are the cases in
+``dv/lsd/tests/cases``.
 
 .. list-table::
    :header-rows: 1
@@ -361,11 +363,11 @@ post-processor's interface specification. The tests are the cases in ``dv/lsd/te
      - serious
      - Both input streams are framed by ``tlast`` with a length check and a constant sequence
        number, and cut packets are discarded and counted. A stray export is released once a
-       later correction has been classified. An export counts as missing when EXPORT_SKIPPED
-       is set, when it was cut, or when NO_EXPORT is set.
+       correction with another number has been classified. An export counts as missing when
+       EXPORT_SKIPPED is set, when it was cut, or when NO_EXPORT is set.
      - ``decoder_reset_cut``, ``reset_correction`` and ``reset_export`` (framing recovers at
        the next packet), ``stray_exports`` and ``stray_idle`` (stray exports give their buffers
-       back once a later correction has passed), ``no_export`` and ``minimal_decoder`` (jobs
+       back once another correction has passed), ``no_export`` and ``minimal_decoder`` (jobs
        without an export start at once on the priors)
    * - LR-5
      - Joined qubits are next to their own cluster's checks, so a sweep that joined nothing
@@ -377,3 +379,45 @@ post-processor's interface specification. The tests are the cases in ``dv/lsd/te
      - ``threshold_rises`` (several rises before SOLVED) and ``stuck`` (a syndrome outside the
        column space ends with STUCK before the deadline), both compared bit-exactly with the
        model
+   * - LR-6
+     - After a reset of the decoder the source numbers its syndromes from 1 again. Stray
+       exports 0x6000 and 0x6001 are complete and no correction carries their numbers. No
+       number from 1 on is later than theirs, so both buffers stay full for about 24,600
+       corrections, ``s_post_tready`` stays low and every job passes through with DEADLINE.
+     - serious
+     - Rule (c) counts the classification of any other number since the export's first beat,
+       so a stray is released at the next classification once no queue entry carries its
+       number.
+     - ``queue_full`` and ``random_resets`` (strays released by corrections that are not
+       numbered after them), ``stray_exports`` and ``stray_idle``
+   * - LR-7
+     - A job numbered ``n`` runs on its export in buffer 0. A second correction numbered ``n``
+       arrives converged, and rule (a) releases buffer 0. An export numbered ``n + 100`` with
+       every posterior 255 fills the buffer 30 cycles later, the job's later sweeps read their
+       levels from it, and the job leaves about 216 cycles late, SOLVED with another WEIGHT.
+     - serious
+     - Rule (a) does not act while a queue entry classified as a job carries the number, and a
+       job passed through at its deadline skips the buffer the engine reads. Only the job's own
+       rule (b) releases it.
+     - ``a_job_keeps_export`` of the intake checker in every case (the engine's buffer holds
+       the job's complete export until the job ends)
+   * - LR-8
+     - A 12-beat syndrome is never answered, and a one-beat syndrome packet numbered ``n`` closes
+       in cycle ``a − 1`` of correction ``n``. The tap's registered compare still holds the
+       entry's previous number, so the entry is missed. The correction leaves as NO_SYNDROME,
+       but nothing is dropped and ``SYN_COUNT`` reads 2 after it has left.
+     - minor
+     - The entry opened in a cycle takes its registered compare from the incoming beat's
+       number, so it is found at depth 1 and the lost entry is dropped.
+     - not yet covered by a case
+   * - LR-9
+     - The host lowers ``POST_BUDGET`` from 1,000 to 64 while a job waits for its export, and a
+       converged correction arrives behind the job. The end-to-end checker held it to its own
+       first-beat bound and stopped the run 25 cycles after its deadline, although the
+       correction must wait for the job.
+     - minor
+     - The specification gives the first-beat bound while ``POST_BUDGET`` is not lowered with
+       corrections queued, and the chained bound ``B_j`` that holds at every setting. The
+       checker asserts ``B_j``.
+     - ``a_first_beat_in_time`` and ``a_waiting_in_time`` of the end-to-end checker in every
+       case that holds ``m_cor_tready`` high, with the cover ``due_after_previous``

@@ -88,7 +88,9 @@ syndrome queue, with the sequence number and the copy checks in flops. When the 
 back, the intake writes its beats into the tail entry of the correction queue as they arrive.
 
 The correction's sequence number is fixed from the cycle after its first beat, so the tap
-compares it with all 48 entries a cycle ahead and registers the result. In the cycle ``a`` of the
+compares it with all 48 entries a cycle ahead and registers the result. An entry opened in that
+cycle takes its compare from the incoming beat's ``tuser`` instead of its stored number, because
+a one-beat packet is already closed in the next cycle. In the cycle ``a`` of the
 status beat only the pick is left, which takes the oldest hit among the closed, unmatched
 entries. The intake classifies the entry in that same cycle, captures the settings and the slot
 state, and releases the export buffers of a correction that is not a job. That is why the pick
@@ -96,6 +98,12 @@ cannot wait a cycle. The pick and the classification fill cycle ``a``, so the bo
 number of entries to drop are registered and used from ``a + 1``, and ``CNT_SYN_DROPPED`` moves a
 cycle late. An entry whose ``tlast`` comes in cycle ``a`` is not closed yet and takes no part.
 The classified entry waits one cycle and can be dispatched from ``a + 2``.
+
+The release of export buffers in cycle ``a`` is dropped when a queued entry classified as a job
+carries the same number. That is one compare of the correction's number, a flop, with the 51
+entries' numbers, also flops, so it runs beside the pick and not behind it. The intake also
+keeps which buffer the engine reads, and a job passed through at its deadline skips that buffer,
+so only the running job's own end frees it.
 
 Dispatch walks the queue in order. A pass-through entry goes straight into the egress's FIFO.
 A job also needs an idle engine and its export (or a reason not to wait for one), and it goes to
