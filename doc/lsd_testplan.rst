@@ -412,9 +412,9 @@ on data it cannot read. The checkers hold these assertions and covers:
      - 10
      - 17
    * - ``cbp_lsd_intake_chk``
-     - 19
-     - 12
-     - 14
+     - 20
+     - 13
+     - 15
    * - ``cbp_lsd_residual_chk``
      - 16
      - 16
@@ -434,11 +434,11 @@ on data it cannot read. The checkers hold these assertions and covers:
    * - ``cbp_lsd_top_chk``
      - 9
      - 8
-     - 11
+     - 12
    * - total
-     - 166
-     - 129
-     - 171
+     - 167
+     - 130
+     - 173
 
 Gaps
 ~~~~
