@@ -14,10 +14,6 @@ from . import image, job
 MASK32 = 0xFFFFFFFF
 
 
-def later(new, old):
-    return 1 <= (new - old) & 0xFFFF <= 32767
-
-
 @dataclass
 class Settings:
     bypass: int = 0
@@ -63,6 +59,8 @@ class CorEntry:
     taken: int = None
     left: int = None
     out_beats: list = None
+    buffer: object = None  # export buffer a started job reads
+    export_done: int = None  # cycle of the last beat of that export
 
 
 @dataclass
@@ -73,7 +71,7 @@ class ExportBuffer:
     done: int = None
     beats: list = field(default_factory=list)
     release_at_end: bool = False
-    later_seen: int = None  # cycle a later correction was classified
+    other_seen: int = None  # cycle a correction with another number was classified
     freed: int = None  # cycle released, free from the next
 
 
@@ -142,6 +140,7 @@ class Block:
         self.syn_open = None
         self.cor = []  # correction entries in arrival order, while in use
         self.cor_open = None
+        self.cut_carry = []  # (seq, first beat, cut cycle) of cut packets
         self.buffers = [ExportBuffer() for _ in range(k.EXPORT_BUFS)]
         self.post_open = None
         self.last_cut = None
@@ -320,6 +319,7 @@ class Block:
             self.events["errors"] |= 1 << error_bit
 
     def prune(self, x):
+        self.cut_carry = [c for c in self.cut_carry if c[2] > x]
         self.syn = [e for e in self.syn if e.freed is None or e.freed > x]
         while self.next_dispatch > 0 and self.cor and self.cor[0].left is not None \
                 and self.cor[0].left <= x:
@@ -403,6 +403,7 @@ class Block:
         if state is None:
             if inherited is not None:
                 entry = inherited
+                self.cut_carry.append((entry.seq, entry.packet_first, x))
                 entry.seq = seq
                 entry.beats = []
                 entry.packet_first = x
@@ -439,6 +440,7 @@ class Block:
             self.count(k.CNT_COR_CUT, 1, k.ERR_COR_CUT)
 
     def give_back(self, entry, x):
+        self.cut_carry.append((entry.seq, entry.packet_first, x))
         entry.left = x
         self.cor.remove(entry)
 
@@ -495,12 +497,22 @@ class Block:
         self.log.append((a, "classify", e.seq, e.outcome if not e.job else "job"))
 
         for b in self.buffers:
-            if b.state != "free" and b.seq is not None:
-                if not e.job and b.seq == e.seq:
+            if b.state == "free" or b.seq is None:
+                continue
+            if b.seq == e.seq:
+                if not e.job and not self.job_carries(e.seq, a):
                     self.release(b, a)
-                elif later(e.seq, b.seq) and b.first is not None and a >= b.first \
-                        and b.later_seen is None:
-                    b.later_seen = a
+            elif b.first is not None and a >= b.first and b.other_seen is None:
+                b.other_seen = a
+
+    def job_carries(self, seq, x):
+        return any(e.job and e.a < x and e.seq == seq and (e.left is None or e.left >= x)
+                   for e in self.cor)
+
+    def carries(self, seq, x):
+        if any(e.seq == seq and e.packet_first < x for e in self.cor):
+            return True
+        return any(s == seq and first < x <= cut for s, first, cut in self.cut_carry)
 
     # exports from the decoder
 
@@ -516,7 +528,7 @@ class Block:
         b.seq = None
         b.beats = []
         b.release_at_end = False
-        b.later_seen = None
+        b.other_seen = None
         b.first = None
         b.done = None
 
@@ -575,10 +587,10 @@ class Block:
 
     def stray_release(self, x):
         for b in self.buffers:
-            # that a later correction has been classified is state, seen from the next cycle
-            if b.state != "complete" or b.done >= x or b.later_seen is None or b.later_seen >= x:
+            # that another correction has been classified is state, seen from the next cycle
+            if b.state != "complete" or b.done >= x or b.other_seen is None or b.other_seen >= x:
                 continue
-            if any(e.seq == b.seq and e.first < x for e in self.cor):
+            if self.carries(b.seq, x):
                 continue
             self.free_buffer(b, x)
             self.count(k.CNT_EXPORT_FREED)
@@ -605,8 +617,10 @@ class Block:
             return
         if x >= deadline:
             e.outcome = k.DEADLINE
+            # a started job with the same number keeps the buffer it reads
+            running = self.engine_job.buffer if self.engine_job is not None else None
             for b in self.buffers:
-                if b.seq == e.seq and b.state != "free":
+                if b.seq == e.seq and b.state != "free" and b is not running:
                     self.release(b, x)
             self.pass_through(e, x)
             return
@@ -652,6 +666,8 @@ class Block:
         e.outcome = outcome
         e.result = result
         e.used_export = buf is not None
+        e.buffer = buf
+        e.export_done = buf.done if buf is not None else None
         e.out_beats = self.output_beats(e, result if outcome == k.SOLVED else None)
         self.engine_job = e
         self.next_dispatch += 1

@@ -302,9 +302,73 @@ def run(case_dir, trace_path, lanes=64, until=None):
             else:
                 report.fail("intent", f"counter {words[1]}", f"at least {words[2]} events",
                             str(block.tally[n]))
+        elif words[0] in ("close", "repeat", "late"):
+            judge_timing(report, words, model, trace)
         else:
-            report.fail("intent", "intent.txt", "outcome, stall or count", " ".join(words))
+            report.fail("intent", "intent.txt", "outcome, stall, count, close, repeat or late",
+                        " ".join(words))
     return report, block
+
+
+def syndrome_closes(trace, seq):
+    """Cycles of the s_syn beats that end a packet numbered seq."""
+    closes = []
+    first = None
+    for x in sorted(trace.beats["s_syn"]):
+        _, last, user = trace.beats["s_syn"][x]
+        if first is None:
+            first = user & 0xFFFF
+        if last:
+            if first == seq:
+                closes.append(x)
+            first = None
+    return closes
+
+
+def judge_timing(report, words, model, trace):
+    """Intent lines that pin a case to the cycles it was built for."""
+    seq = int(words[1], 16)
+    entry = next((e for e in model if e.seq == seq), None)
+    if entry is None:
+        report.fail("intent", f"correction {seq:04x}", "a correction on m_cor", "not sent")
+        return
+    if words[0] == "close":
+        # the syndrome packet ends exactly k cycles before the correction's status beat
+        want = entry.a - int(words[2])
+        closes = [x for x in syndrome_closes(trace, seq) if x < entry.a]
+        seen = closes[-1] if closes else None
+        if seen == want:
+            report.ok("intent")
+        else:
+            report.fail("intent", f"syndrome {seq:04x} before status beat in cycle {entry.a}",
+                        f"tlast on s_syn in cycle {want}", f"tlast in cycle {seen}")
+    elif words[0] == "repeat":
+        # a second correction with the job's number is classified while the job runs or waits
+        job = next((e for e in model if e.seq == seq and e.start is not None), None)
+        others = [e.a for e in model if e.seq == seq and not e.job]
+        if job is None:
+            report.fail("intent", f"correction {seq:04x}", "a job that starts", "none")
+            return
+        if words[2] == "running":
+            hits = [a for a in others if job.start < a < job.taken]
+        else:
+            ready = job.export_done if job.export_done is not None else job.start
+            hits = [a for a in others if ready < a < job.start]
+        if hits:
+            report.ok("intent")
+        else:
+            report.fail("intent", f"job {seq:04x} from cycle {job.start} to {job.taken}",
+                        f"another correction {seq:04x} classified while it is {words[2]}",
+                        f"classified in cycles {others}")
+    else:
+        # the first beat comes after the bound of its own captured POST_BUDGET
+        bound = entry.a + entry.settings.post_budget + 25
+        if entry.taken + 1 > bound:
+            report.ok("intent")
+        else:
+            report.fail("intent", f"correction {seq:04x}, status beat in cycle {entry.a}",
+                        f"first beat offered after cycle {bound}",
+                        f"offered in cycle {entry.taken + 1}")
 
 
 def main(argv=None):

@@ -159,6 +159,8 @@ class Generator:
             return False
         if max(result.merged, 1) < item.get("merged", 0):
             return False
+        if result.length < item.get("min_length", 0):
+            return False
         # a job that must reach its own outcome has to end well inside POST_BUDGET, which also
         # covers the export arriving about 190 cycles after the status beat
         if item.get("outcome") not in (None, "DEADLINE"):
@@ -168,7 +170,8 @@ class Generator:
 
     def emit(self, item, slot, syn, e, post, converged=False, rejected=False, res=None, weight=0,
              send=True, ref="syn", due=None, seq=None):
-        seq = self.next_seq() if seq is None else seq
+        if seq is None:
+            seq = item["seq"] if "seq" in item else self.next_seq()
         status = self.status(seq, slot, converged=converged, rejected=rejected,
                              skipped=item.get("skipped", False), res=res, weight=weight,
                              bank=item.get("bank"))
@@ -307,8 +310,11 @@ class Generator:
         # a stale answer comes from before a reset, so its number is an earlier one
         seq = item.get("seq", (self.d.get("first_seq", 0x0100) - 0x80 - len(self.answers)) & 0xFFFF)
         err = (self.rng.random(slot.code.n) < self.rate).astype(np.int64)
-        self.emit(item, slot, None, err, np.where(err == 1, -30, 30), send=False, ref="cycle",
-                  due=item["at"], seq=seq)
+        post = np.where(err == 1, -30, 30)
+        if "level_value" in item:
+            post = np.full(slot.code.n, item["level_value"])
+        self.emit(item, slot, None, err, post, converged=item.get("converged", False), send=False,
+                  ref="cycle", due=item["at"], seq=seq)
 
     def joined(self, item):
         """A syndrome for the real decoder, which makes its own answer."""
@@ -361,6 +367,8 @@ class Generator:
         lines += self.setup_commands()
         if self.arrivals and self.arrivals[0][1] is not None:
             lines.append(f"write {k.REG_POST_BUDGET:02x} {self.arrivals[0][1]:08x}")
+        if "start_at" in self.d:
+            lines.append(f"at {self.d['start_at']}")
         if not self.d.get("no_start", False):
             lines.append("start")
         # a POST_BUDGET that changes for a packet is written halfway between its status beat

@@ -223,3 +223,60 @@ def test_cut_packets_are_counted_once_per_cycle():
     assert blk.counters[k.CNT_COR_CUT] == 1
     assert blk.error == 1 << k.ERR_COR_CUT
     assert blk.cor_in_use(bench.x) == 0
+
+
+def test_stray_released_after_a_restarted_numbering():
+    bench = Bench()
+    blk = bench.block
+    table = example_table()
+    bench.load(tables.build_image(table))
+    post = np.array(EXAMPLE_POST)
+    export(bench, bench.x + 2, 0x6000, post, 4, 3)
+    bench.run_until(lambda: blk.buffers[0].state == "complete")
+    a = correction(bench, bench.x + 5, 1, [0] * 24, 1 | 1 << 16 | 1 << 18)
+    bench.run_until(lambda: bench.x == a + 1)
+    assert blk.buffers[0].state == "complete"
+    bench.step()
+    assert blk.buffers[0].state == "free" and blk.buffers[0].freed == a + 1
+    assert blk.counters[k.CNT_EXPORT_FREED] == 1
+
+
+def test_repeated_number_leaves_the_running_job_buffer():
+    bench = Bench()
+    blk = bench.block
+    table = example_table()
+    bench.load(tables.build_image(table))
+    send_syndrome(bench, 9, [0b0001, 0b0010] + [0] * 10)
+    first = bench.x + 40
+    a = correction(bench, first, 9, [0] * 24, 9 | 1 << 16)
+    export(bench, a + 190 - 215, 9, np.array(EXAMPLE_POST), 4, 3)
+    # the same number again, converged, while the job runs
+    repeat = correction(bench, a + 250, 9, [0] * 24, 9 | 1 << 16 | 1 << 18)
+    export(bench, repeat + 30, 9 + 100, np.full(12, 255), 4, 3)
+    bench.run_until(lambda: len(bench.m_cor) == 50)
+    job = blk.finished[0]
+    assert job.start == a + 191 and job.start < repeat < job.taken
+    assert job.outcome == k.SOLVED and bench.valid_cycles[0] == a + 408
+    assert blk.finished[1].outcome == k.PASSED
+    # the later export took the other buffer and is left to rule (c)
+    bench.run_until(lambda: bench.x == repeat + 30 + 217)
+    assert blk.buffers[1].seq == 9 + 100 and blk.buffers[1].state == "complete"
+
+
+def test_cut_packet_carries_its_number_up_to_the_cut():
+    bench = Bench()
+    blk = bench.block
+    table = example_table()
+    bench.load(tables.build_image(table))
+    x = bench.x + 2
+    export(bench, x, 0x41, np.array(EXAMPLE_POST), 4, 3)
+    a = correction(bench, x + 5, 0x50, [0] * 24, 0x50 | 1 << 16 | 1 << 18)
+    for c in range(4):
+        bench.cor_at[a + 1 + c] = (0, 0, 0x41)
+    cut = x + 300
+    correction(bench, cut, 0x42, [0] * 24, 0x42 | 1 << 16 | 1 << 18)
+    bench.run_until(lambda: bench.x == cut + 1)
+    assert blk.buffers[0].state == "complete" and blk.counters[k.CNT_COR_CUT] == 1
+    bench.step()
+    assert blk.buffers[0].freed == cut + 1
+    assert blk.counters[k.CNT_EXPORT_FREED] == 1
