@@ -39,8 +39,9 @@ only when every group passes and the testbench itself raised no error.
    * - irq
      - ``irq`` in every cycle but the first of the power-on reset
    * - intent
-     - the case's ``intent.txt``: an outcome for a sequence number, a stall on ``s_syn`` or a
-       least count of a counter's events, so that a case that misses its purpose fails
+     - the case's ``intent.txt``: an outcome for a sequence number, a stall on ``s_syn``, a
+       least count of a counter's events or the cycles the case was built for, so that a case
+       that misses its purpose fails
 
 The testbench adds what needs no model: handshake rules on every port, ``s_cor_tready`` high
 outside reset, syndrome beats forwarded unchanged and in order, and exactly one correction on
@@ -105,6 +106,38 @@ The standalone cases run on ``gb_small`` unless the table says otherwise. ``lane
    * - ``stray_exports``, ``stray_idle``
      - exports whose corrections were misframed, released by rule (c) with and without an export
        waiting for a buffer
+   * - ``stray_restart``
+     - two stray exports numbered 0x6000 and 0x6001 hold both buffers when the host starts its
+       numbering at 1. Correction 1 is classified in cycle ``a``, rule (c) releases the strays in
+       ``a + 1`` and ``a + 2``, and the job's export, held on ``s_post`` until then, enters and
+       the job runs on it
+   * - ``stray_restart_single``
+     - the same with one stray, as a decoder that holds one export at a time leaves it, while
+       the jobs use the other buffer
+   * - ``stray_cut``
+     - strays next to cut corrections, with ``CNT_EXPORT_FREED`` read in the cycles around each
+       release. A stray whose number a cut packet carries is released in the cycle after the cut,
+       both when a new number takes over the entry and when an early ``tlast`` gives it back. A
+       stray numbered as the packet that takes over is released in the cut cycle itself
+   * - ``rule_a_running``
+     - a job runs on its export (true error at level 0, every other qubit at level 12), a
+       converged correction with the job's number passes while it runs, and an export numbered
+       100 higher with every posterior 255 arrives 30 cycles later. The repeated number releases
+       nothing, the new export takes the other buffer, and the job's result and its cycle come
+       from its own export
+   * - ``rule_a_waiting``
+     - the same while the job waits for the engine behind a job of 584 cycles with its export
+       complete, so the job still finds its export when it starts
+   * - ``syn_copy_close``
+     - a 12-beat syndrome that is never answered, then a one-beat packet numbered ``n`` whose
+       ``tlast`` is accepted in cycle ``a − 1`` of an unconverged correction ``n``. The copy is
+       found at depth 1 and is bad, so the correction is NO_SYNDROME, ``CNT_SYN_DROPPED`` rises
+       in ``a + 1`` and ``SYN_COUNT`` reads 0 once the correction has left. The same follows
+       with the packet in ``a − 2``
+   * - ``budget_lowered``
+     - ``POST_BUDGET`` lowered from 1000 to 64 while a job waits for a late export, with a
+       converged correction behind it that leaves after its own first-beat bound, within the
+       chained bound of the specification
    * - ``queue_full``
      - ``m_cor`` held low for 6,000 cycles behind a long job: the syndrome queue fills and
        stalls ``s_syn``, and ``s_cor_tready`` never falls
@@ -356,8 +389,10 @@ or waiver that matches nothing.
 Results
 -------
 
-The last instrumented run of all 51 case runs (48 on the default build, two on the two-lane
-build and the joined case) passed every case and gave the figures below.
+The last instrumented run, of 51 case runs (48 on the default build, two on the two-lane build
+and the joined case), passed every case and gave the figures below. The seven cases from
+``stray_restart`` to ``budget_lowered`` in the table of cases came later and are not in these
+figures.
 
 .. list-table::
    :header-rows: 1

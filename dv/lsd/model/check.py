@@ -361,14 +361,29 @@ def judge_timing(report, words, model, trace):
                         f"another correction {seq:04x} classified while it is {words[2]}",
                         f"classified in cycles {others}")
     else:
-        # the first beat comes after the bound of its own captured POST_BUDGET
+        # the first beat comes after the bound of its own captured POST_BUDGET, and no later
+        # than the bound chained over the corrections ahead of it
         bound = entry.a + entry.settings.post_budget + 25
-        if entry.taken + 1 > bound:
+        chained = chained_bound(model, entry)
+        first = entry.taken + 1
+        if bound < first <= chained:
             report.ok("intent")
         else:
             report.fail("intent", f"correction {seq:04x}, status beat in cycle {entry.a}",
-                        f"first beat offered after cycle {bound}",
-                        f"offered in cycle {entry.taken + 1}")
+                        f"first beat offered in cycles {bound + 1} to {chained}",
+                        f"offered in cycle {first}")
+
+
+def chained_bound(model, entry):
+    """Bound B_j of the Deadline section for one correction of the list in arrival order."""
+    bound = None
+    for n, e in enumerate(model):
+        own = e.a + e.settings.post_budget + 25
+        freed = all(earlier.left <= e.a for earlier in model[:n])
+        bound = own if freed or bound is None else max(own, bound + 25)
+        if e is entry:
+            return bound
+    return None
 
 
 def main(argv=None):
