@@ -417,8 +417,8 @@ the specification and run against the RTL, and were fixed in both. The tests are
      - Rule (c) counts the classification of any other number since the export's first beat,
        so a stray is released at the next classification once no queue entry carries its
        number.
-     - ``queue_full`` and ``random_resets`` (strays released by corrections that are not
-       numbered after them), ``stray_exports`` and ``stray_idle``
+     - ``stray_restart`` and ``stray_restart_single`` (strays ahead of a numbering that
+       restarts from 1), ``stray_cut``, ``stray_exports`` and ``stray_idle``
    * - LR-7
      - A job numbered ``n`` runs on its export in buffer 0. A second correction numbered ``n``
        arrives converged, and rule (a) releases buffer 0. An export numbered ``n + 100`` with
@@ -428,8 +428,9 @@ the specification and run against the RTL, and were fixed in both. The tests are
      - Rule (a) does not act while a queue entry classified as a job carries the number, and a
        job passed through at its deadline skips the buffer the engine reads. Only the job's own
        rule (b) releases it.
-     - ``a_job_keeps_export`` of the intake checker in every case (the engine's buffer holds
-       the job's complete export until the job ends)
+     - ``rule_a_running`` and ``rule_a_waiting``, and ``a_job_keeps_export`` of the intake
+       checker in every case (the engine's buffer holds the job's complete export until the job
+       ends)
    * - LR-8
      - A 12-beat syndrome is never answered, and a one-beat syndrome packet numbered ``n`` closes
        in cycle ``a − 1`` of correction ``n``. The tap's registered compare still holds the
@@ -438,7 +439,7 @@ the specification and run against the RTL, and were fixed in both. The tests are
      - minor
      - The entry opened in a cycle takes its registered compare from the incoming beat's
        number, so it is found at depth 1 and the lost entry is dropped.
-     - not yet covered by a case
+     - ``syn_copy_close`` (the one-beat packet closing in cycle ``a − 1``, then ``a − 2``)
    * - LR-9
      - The host lowers ``POST_BUDGET`` from 1,000 to 64 while a job waits for its export, and a
        converged correction arrives behind the job. The end-to-end checker held it to its own
@@ -448,5 +449,6 @@ the specification and run against the RTL, and were fixed in both. The tests are
      - The specification gives the first-beat bound while ``POST_BUDGET`` is not lowered with
        corrections queued, and the chained bound ``B_j`` that holds at every setting. The
        checker asserts ``B_j``.
-     - ``a_first_beat_in_time`` and ``a_waiting_in_time`` of the end-to-end checker in every
-       case that holds ``m_cor_tready`` high, with the cover ``due_after_previous``
+     - ``budget_lowered``, and ``a_first_beat_in_time`` and ``a_waiting_in_time`` of the
+       end-to-end checker in every case that holds ``m_cor_tready`` high, with the cover
+       ``due_after_previous``
