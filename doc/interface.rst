@@ -817,12 +817,20 @@ follows the denial is converged. An iteration is decided at
 ``v_1`` before the check of the previous pass is known, and a convergence found at ``e + 7``
 stops the decode all the same. A step that was allowed is never cut short.
 
-RESERVE covers what follows the last issue ``e``: the check and the winner copy (``D_FIN = 16``),
-the decode's own 25 beats, and the 25 beats of one correction queued behind it, which may have
-arrived as early as one cycle after this syndrome. With ``m_cor_tready`` held high the last
-correction beat therefore leaves at most BUDGET cycles after the last syndrome beat, for every
-BUDGET of at least RESERVE. A smaller BUDGET gives ``C = 0``, and the correction then leaves as
-early as the pipeline allows, which can be later than BUDGET. For example, an all-zero
+RESERVE covers what follows the last issue ``e``: the check and the winner copy
+(``D_FIN = 16``), the decode's own 25 beats, and the 25 beats of one correction queued behind
+it, which may have arrived as early as one cycle after this syndrome. With ``m_cor_tready`` held high the last
+correction beat therefore leaves at most BUDGET cycles after the last syndrome beat for every
+BUDGET of at least 74, provided the syndrome did not capture a lower BUDGET than the syndrome
+ahead of it. The figure 74 comes from a decode cut off before its opening pass, which ends its
+issue at ``d0 + 9`` whatever its ``C``, so a one-beat packet accepted in ``d0 + 1`` behind it
+leaves at age 74. A step decided before a syndrome is queued is not shortened for it, so a
+syndrome that needs decoding and captured a lower BUDGET than the syndrome ahead keeps the bound
+only for a BUDGET of at least 123 (a last beat accepted in cycle ``y − 1``, before an iteration
+decided in ``y``, gives 1 + 55 + 16 + 1 + 9 + 16 + 25 = 123 cycles). An all-zero or rejected
+syndrome does not limit the decode ahead of it, so with a lower BUDGET it leaves within the
+larger of 74 and the BUDGET of the syndrome ahead. Below these figures the last beat leaves
+within the figure instead, and a BUDGET below RESERVE gives ``C = 0``. For example, an all-zero
 syndrome that finds the decoder idle starts at ``d0 = a + 1``, is handed over at ``a + 2`` and
 has its last correction beat accepted at age 27. With the default settings a decoder that is
 idle when the syndrome arrives runs at least 18 iterations of 56 cycles before the cut-off.

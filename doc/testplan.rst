@@ -333,6 +333,17 @@ Deadline
    * - restart denied by the deadline
      - ``cover_stop_cut_restart``
      - ``restart_at_cutoff``
+   * - a one-beat packet accepted in ``d0 + 1`` behind a decode cut off before its opening
+       pass, with BUDGET 64 and 73 for both: its correction leaves at age 74, which the bound
+       checker allows because BUDGET is below 74
+     - ``cover_stop_cut_before_open``
+     - ``deadline_behind_cut``
+   * - a lower BUDGET behind a higher one (580, then 76) on the maximum code with every ordering
+       beat in conflict: a decoded syndrome queued during the opening pass of the decode ahead
+       (age 84), one accepted in the cycle before an iteration decision (age 119), and a
+       rejected packet behind a decode that runs to its own cut-off (age 531)
+     - ``cover_stop_cut_before_open``, ``cover_stop_cut_iteration``
+     - ``deadline_lower_budget``
 
 Bank swap
 ~~~~~~~~~

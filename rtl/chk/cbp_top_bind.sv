@@ -15,6 +15,7 @@ bind cbp_top cbp_top_chk u_top_chk (
     .s_cfg_tready(s_cfg_tready),
     .s_cfg_tlast(s_cfg_tlast),
     .budget(csr_bus.settings.budget),
+    .queued_plain(syn_bus.job.all_zero || syn_bus.job.rejected),
     .active_bank(tbl_bus.active_bank),
     .handoff(result_bus.valid && result_bus.ready),
     .load_commit(load_bus.commit),

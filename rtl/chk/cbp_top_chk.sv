@@ -24,6 +24,7 @@ module cbp_top_chk
     input logic s_cfg_tlast,
 
     input logic [15:0] budget,
+    input logic        queued_plain,
     input logic        active_bank,
     input logic        handoff,
     input logic        load_commit,
@@ -39,6 +40,13 @@ module cbp_top_chk
   localparam int unsigned COUNT_W = 3;
   localparam int unsigned BEAT_COUNT_W = 5;
 
+  // Least BUDGET that is kept: a one-beat packet behind a decode cut off before its opening
+  // pass, and a decoded syndrome whose last beat just misses a step decision of a decode with
+  // a higher BUDGET. An all-zero or rejected syndrome does not limit the decode ahead, so with
+  // a lower BUDGET it is held to the one ahead.
+  localparam int unsigned FLOOR_EQUAL = D_INIT - 1 + D_FIN + 2 * (COR_BEATS + 1) - 1;
+  localparam int unsigned FLOOR_LOWER = ITER_WORST + D_FIN + D_INIT + D_FIN + COR_BEATS + 1;
+
   logic                    syn_accept;
   logic                    syn_end;
   logic                    cor_accept;
@@ -49,6 +57,12 @@ module cbp_top_chk
   logic [       SEQ_W-1:0] seq_q          [DEPTH];
   logic [       AGE_W-1:0] age_q          [DEPTH];
   logic [            15:0] budget_q       [DEPTH];
+  logic [            15:0] ahead_q        [DEPTH];
+  logic                    plain_q        [DEPTH];
+  logic [            15:0] last_budget_q;
+  logic                    syn_end_q;
+  logic [       PTR_W-1:0] newest;
+  logic [            15:0] limit          [DEPTH];
   logic                    bank_q         [DEPTH];
   logic [       PTR_W-1:0] head_q;
   logic [       PTR_W-1:0] decode_q;
@@ -72,6 +86,7 @@ module cbp_top_chk
   assign cor_accept = m_cor_tvalid && m_cor_tready;
   assign cor_end = cor_accept && m_cor_tlast;
   assign packet_seq = in_packet_q ? first_seq_q : s_syn_seq;
+  assign newest = tail_q - 1'b1;
   assign load_first = s_cfg_tvalid && s_cfg_tready && !in_image_q && !finishing_q;
   assign load_busy = in_image_q || finishing_q;
 
@@ -94,12 +109,16 @@ module cbp_top_chk
       bound_q <= '0;
       beat_q <= '0;
       ready_always_q <= 1'b1;
+      last_budget_q <= '0;
+      syn_end_q <= 1'b0;
       in_image_q <= 1'b0;
       finishing_q <= 1'b0;
       for (int i = 0; i < DEPTH; i++) begin
         seq_q[i] <= '0;
         age_q[i] <= '0;
         budget_q[i] <= '0;
+        ahead_q[i] <= '0;
+        plain_q[i] <= 1'b0;
         bank_q[i] <= 1'b0;
       end
     end else begin
@@ -112,9 +131,17 @@ module cbp_top_chk
         seq_q[tail_q] <= packet_seq;
         age_q[tail_q] <= AGE_W'(1);
         budget_q[tail_q] <= budget;
+        ahead_q[tail_q] <= last_budget_q;
+        plain_q[tail_q] <= 1'b0;
         bank_q[tail_q] <= active_bank;
         tail_q <= tail_q + 1'b1;
+        last_budget_q <= budget;
       end
+
+      // The ingress shows the kind of a syndrome from the cycle after its last beat
+      syn_end_q <= syn_end;
+      if (syn_end_q) plain_q[newest] <= queued_plain;
+
       if (handoff) decode_q <= decode_q + 1'b1;
       if (cor_end) head_q <= head_q + 1'b1;
       count_q <= count_q + COUNT_W'(syn_end) - COUNT_W'(cor_end);
@@ -129,6 +156,10 @@ module cbp_top_chk
     end
   end
 
+  function automatic logic [15:0] max_budget(input logic [15:0] value, input logic [15:0] least);
+    return (value > least) ? value : least;
+  endfunction
+
   // Entries from the oldest, modulo the queue depth
   always_comb begin
     logic [PTR_W-1:0] from_decode;
@@ -141,8 +172,12 @@ module cbp_top_chk
       from_head   = PTR_W'(i) - head_q;
       if (COUNT_W'(from_decode) < bound_q) referenced[bank_q[i]] = 1'b1;
       waiting[i] = COUNT_W'(from_head) < count_q;
-      // The bound is promised for a BUDGET of at least RESERVE only
-      if (waiting[i] && budget_q[i] >= 16'(RESERVE) && age_q[i] > budget_q[i]) in_budget[i] = 1'b0;
+
+      // Bound of each syndrome
+      if (budget_q[i] >= ahead_q[i]) limit[i] = max_budget(budget_q[i], 16'(FLOOR_EQUAL));
+      else if (!plain_q[i]) limit[i] = max_budget(budget_q[i], 16'(FLOOR_LOWER));
+      else limit[i] = max_budget(ahead_q[i], 16'(FLOOR_EQUAL));
+      if (waiting[i] && age_q[i] > limit[i]) in_budget[i] = 1'b0;
     end
   end
 
@@ -176,7 +211,7 @@ module cbp_top_chk
   // Latency bound, while the correction stream has never been stalled
   correction_within_budget :
   assert property (ready_always_q |-> &in_budget)
-  else $error("correction not out within BUDGET cycles of its last syndrome beat");
+  else $error("correction not out within the BUDGET bound of its last syndrome beat");
 
   // Table banks
   no_write_to_bound_bank :

@@ -28,7 +28,9 @@ messages per cycle, and it returns a correction within a hard deadline for every
 - Memory strengths and up to eight relay legs (build option `RELAY`).
 - Posterior export stream (build option `POSTERIOR_EXPORT`).
 - Deadline controller: a correction leaves within `BUDGET` cycles (1,150 by default) of the
-  last syndrome beat while the output is ready, for any `BUDGET` of at least 64 cycles.
+  last syndrome beat while the output is ready, for any `BUDGET` of at least 74 cycles that is
+  not lower than the one the syndrome ahead captured. A decoded syndrome behind a higher
+  `BUDGET` keeps it from 123 cycles.
 
 The specification is [doc/interface.rst](doc/interface.rst), the microarchitecture is
 [doc/architecture.rst](doc/architecture.rst) and the design review is
