@@ -193,8 +193,9 @@ read-only register has no effect.
      - 0
      - [0] ACTIVE_BANK, [1] LOADING (a load is in progress), [2] HOLD_OFF (the inactive bank
        is referenced by a queued or decoding syndrome, so the configuration stream is held off),
-       [3] BUSY (a syndrome is being decoded or its result waits for the egress), [4] QUEUED (a
-       complete syndrome waits in the ingress), [8] bank 0 slot 0 valid, [9] bank 0 slot 1 valid,
+       [3] BUSY (a syndrome is being decoded or its result waits for the egress, set from its
+       decode start ``d0`` up to and including its handoff ``h``), [4] QUEUED (a complete
+       syndrome waits in the ingress), [8] bank 0 slot 0 valid, [9] bank 0 slot 1 valid,
        [10] bank 1 slot 0 valid, [11] bank 1 slot 1 valid
    * - 0x10
      - ``ERROR``
@@ -316,14 +317,40 @@ read-only register has no effect.
 A read returns the value its register holds in the cycle its address is accepted. A write that
 takes effect in that cycle, or a counter increment in that cycle, is seen only by later reads.
 
+Flags and counters change in the cycle of their event, as listed below, so the first read that
+sees the change is one whose address is accepted in the cycle after it. The cycles are those
+of the Timing section.
+
+.. list-table::
+   :header-rows: 1
+
+   * - registers
+     - cycle of the change
+   * - ``CNT_SYNDROMES``, ``CNT_SEQ_GAP``, ``ERROR.TAG``, ``ERROR.SEQ_GAP``, ``TAG_STATUS``
+     - ``a``, the last syndrome beat is accepted
+   * - ``CNT_CORRECTIONS``, ``CNT_CONVERGED``, ``CNT_REJECTED``, ``CNT_LATE``, ``ERROR.LATE``
+     - the status beat is accepted
+   * - ``CNT_EXPORT_SKIP``, ``ERROR.EXPORT_SKIP``
+     - ``h``, the result is handed to the egress
+   * - ``CNT_CUTOFF``, ``CNT_ITERATIONS``
+     - ``e + 7``, with ``e`` the last issue of the decode's last check-node pass (``a_1 − 1`` of
+       the opening pass for a decode cut off before it)
+   * - ``CNT_SWAP_REFUSED``, ``ERROR.SWAP_REFUSED``
+     - the ``CONTROL`` write takes effect
+   * - ``SLOT_CODES``, ``STATUS.LOADING`` and the slot valid bits
+     - the loaded code becomes final
+   * - ``LOAD_RESULT``, ``ERROR.TABLE``
+     - the cycle after the loaded code becomes final
+
 Counters are 32 bits and saturate at 0xFFFFFFFF. ``CLEAR_COUNTERS`` wins over an increment in
 the same cycle, and that increment is lost.
 
-Writes to ``BUDGET``, ``QUEUE_SHARE``, ``ITER_FIRST``, ``ITER_NEXT``, ``LEGS``, ``SOLUTIONS``
-and ``ALPHA`` are stored with the clamping given above and read back as stored. They never
-affect a syndrome whose last beat was accepted before the write took effect: each syndrome
-captures all seven settings in the cycle its last beat is accepted and its decode uses only that
-copy. A write and a last beat in the same cycle: the syndrome captures the old value.
+A write to ``BUDGET``, ``QUEUE_SHARE``, ``ITER_FIRST``, ``ITER_NEXT``, ``LEGS``, ``SOLUTIONS``
+or ``ALPHA`` is merged with its byte strobes, and the result is stored with the clamping given
+above and read back as stored. Such a write never affects a syndrome whose last beat was
+accepted before the write took effect: each syndrome captures all seven settings in the cycle
+its last beat is accepted and its decode uses only that copy. A write and a last beat in the
+same cycle: the syndrome captures the old value.
 
 A register write takes effect in the cycle its ``B`` response becomes valid. The write address
 and write data channels may be presented in either order. Write-1-to-clear of an ``ERROR`` bit
@@ -819,21 +846,22 @@ stops the decode all the same. A step that was allowed is never cut short.
 
 RESERVE covers what follows the last issue ``e``: the check and the winner copy
 (``D_FIN = 16``), the decode's own 25 beats, and the 25 beats of one correction queued behind
-it, which may have arrived as early as one cycle after this syndrome. With ``m_cor_tready`` held high the last
-correction beat therefore leaves at most BUDGET cycles after the last syndrome beat for every
-BUDGET of at least 74, provided the syndrome did not capture a lower BUDGET than the syndrome
-ahead of it. The figure 74 comes from a decode cut off before its opening pass, which ends its
-issue at ``d0 + 9`` whatever its ``C``, so a one-beat packet accepted in ``d0 + 1`` behind it
-leaves at age 74. A step decided before a syndrome is queued is not shortened for it, so a
-syndrome that needs decoding and captured a lower BUDGET than the syndrome ahead keeps the bound
-only for a BUDGET of at least 123 (a last beat accepted in cycle ``y − 1``, before an iteration
-decided in ``y``, gives 1 + 55 + 16 + 1 + 9 + 16 + 25 = 123 cycles). An all-zero or rejected
-syndrome does not limit the decode ahead of it, so with a lower BUDGET it leaves within the
-larger of 74 and the BUDGET of the syndrome ahead. Below these figures the last beat leaves
-within the figure instead, and a BUDGET below RESERVE gives ``C = 0``. For example, an all-zero
-syndrome that finds the decoder idle starts at ``d0 = a + 1``, is handed over at ``a + 2`` and
-has its last correction beat accepted at age 27. With the default settings a decoder that is
-idle when the syndrome arrives runs at least 18 iterations of 56 cycles before the cut-off.
+it, which may have arrived as early as one cycle after this syndrome. With ``m_cor_tready`` held
+high the last correction beat therefore leaves at most BUDGET cycles after the last syndrome
+beat for every BUDGET of at least 74, provided the syndrome did not capture a lower BUDGET than
+the syndrome ahead of it. The figure 74 comes from a decode cut off before its opening pass,
+which ends its issue at ``d0 + 9`` whatever its ``C``, so a one-beat packet accepted in
+``d0 + 1`` behind it leaves at age 74. A step decided before a syndrome is queued is not
+shortened for it, so a syndrome that needs decoding and captured a lower BUDGET than the
+syndrome ahead keeps the bound only for a BUDGET of at least 123 (a last beat accepted in cycle
+``y − 1``, before an iteration decided in ``y``, gives 1 + 55 + 16 + 1 + 9 + 16 + 25 = 123
+cycles). An all-zero or rejected syndrome does not limit the decode ahead of it, so with a lower
+BUDGET it leaves within the larger of 74 and the BUDGET of the syndrome ahead. Below these
+figures the last beat leaves within the figure instead, and a BUDGET below RESERVE gives
+``C = 0``. For example, an all-zero syndrome that finds the decoder idle starts at
+``d0 = a + 1``, is handed over at ``a + 2`` and has its last correction beat accepted at age 27.
+With the default settings a decoder that is idle when the syndrome arrives runs at least 18
+iterations of 56 cycles before the cut-off.
 
 
 Bank swap and loading
@@ -844,7 +872,8 @@ is accepted in the same cycle, or when the inactive bank has no valid slot. A re
 ``ERROR.SWAP_REFUSED`` and counts in ``CNT_SWAP_REFUSED``. An accepted swap makes the inactive
 bank active from the next cycle.
 
-A load is in progress from the cycle its first beat is accepted until its code is final.
+A load is in progress from the cycle its first beat is accepted up to and including the cycle
+its code becomes final, so a swap written in that cycle is refused.
 ``s_cfg_tready`` is low while the inactive bank is referenced by the queued syndrome or the
 decode in flight (HOLD_OFF), for up to 8 cycles after a ``tlast`` while the checks finish, and
 in reset. It is high otherwise. A syndrome refers to its bank from the cycle after its last beat
@@ -898,6 +927,8 @@ Requests that meet
    * - a swap written in the cycle a load's first beat is accepted
      - the swap is refused
    * - a swap written during a load
+     - the swap is refused
+   * - a swap written in the cycle a load's code becomes final
      - the swap is refused
    * - a swap while a syndrome is queued or decoding
      - accepted if the inactive bank has a valid slot, the queued syndrome keeps its bank

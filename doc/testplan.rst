@@ -135,6 +135,13 @@ Register port
        must stay set
      - ``cover_tag_beat_count``, ``cover_tag_slot_invalid``, ``cover_seq_gap``
      - ``error_clear_at_set``
+   * - the cycle in which ``CNT_SYNDROMES``, ``CNT_CUTOFF``, ``CNT_CORRECTIONS``,
+       ``CNT_REJECTED`` and ``CNT_LATE`` change, each read in the cycle of its event and, in a
+       batch with the same timing, in the cycle after it, ``ERROR.TAG`` and ``ERROR.LATE``
+       still clear in the cycle of their event, and ``STATUS.BUSY`` read on both sides of its
+       first and last cycle
+     - ``read_register.status``, ``read_register.cnt_cutoff``
+     - ``deadline_behind_cut``
    * - a second write or read offered in the cycle after the first one's handshakes, with the
        first response held back by ``bready`` or ``rready`` for one and for three cycles. The
        response must stay valid and the second request waits for it

@@ -415,9 +415,7 @@ class SwapSystem(cm.System):
 
     def status_read(self, window, margin=2):
         """(value, mask) of a STATUS read whose sample falls in window; a bit that may
-        change near the window is left out of the mask. With margin 0 the read is exact, and
-        only BUSY keeps one cycle of doubt at its edges, whose cycle the specification does
-        not give."""
+        change near the window is left out of the mask. With margin 0 the read is exact."""
         lo, hi = window[0] - margin, window[1] + margin
         bits = {}
 
@@ -432,7 +430,8 @@ class SwapSystem(cm.System):
             bits[0] = self.active_at(hi)
         level(1, [(load.first[0], load.first[1], load.final[0], load.final[1])
                   for load in self.loads])
-        level(3, [(d0, d0 + 1, h - 1, h + 1) for _, d0, h in self.packet_times])
+        # BUSY from the decode start up to and including the handoff
+        level(3, [(d0, d0, h, h) for _, d0, h in self.packet_times])
         # the ingress holds a syndrome from the cycle after its last beat to its decode start,
         # also when the decode starts in that first cycle
         level(4, [(a + 1, a + 1, d0, d0) for a, d0, _ in self.packet_times])

@@ -388,6 +388,57 @@ def write_windows(writes, relay, base):
     return lines, windows, current
 
 
+def register_at(reg, t, outcomes, earlier):
+    """Value of a counter, ERROR, TAG_STATUS or the STATUS bits BUSY and QUEUED read in traffic
+    cycle t, from the cycle in which each changes after its port event. earlier holds the
+    outcomes of the batches before this one since the last reset, all of them complete."""
+    def status_accept(o):
+        return o.arrival + o.last_beat_age
+
+    def stop(o):
+        return o.decode.stop_e + cm.L_CHK
+
+    events = {
+        "CNT_SYNDROMES": lambda o: (True, o.arrival),
+        "CNT_SEQ_GAP": lambda o: (o.seq_gap, o.arrival),
+        "CNT_CORRECTIONS": lambda o: (True, status_accept(o)),
+        "CNT_CONVERGED": lambda o: (bool(o.status >> cm.ST_CONVERGED & 1), status_accept(o)),
+        "CNT_REJECTED": lambda o: (bool(o.rejected), status_accept(o)),
+        "CNT_LATE": lambda o: (o.late, status_accept(o)),
+        "CNT_EXPORT_SKIP": lambda o: (o.export_skipped, o.handoff),
+        "CNT_CUTOFF": lambda o: (o.decode is not None and o.decode.cutoff,
+                                 stop(o) if o.decode is not None else 0),
+    }
+    done = [(o, True) for o in earlier] + [(o, False) for o in outcomes]
+
+    def happened(kind, o, old):
+        hit, cycle = events[kind](o)
+        return hit and (old or cycle < t)
+
+    if reg in events:
+        return sum(1 for o, old in done if happened(reg, o, old))
+    if reg == "CNT_ITERATIONS":
+        return sum(o.decode.iterations for o, old in done
+                   if o.decode is not None and (old or stop(o) < t))
+    if reg == "ERROR":
+        error = int(any(o.rejected and (old or o.arrival < t) for o, old in done)) << 2
+        error |= int(any(happened("CNT_SEQ_GAP", o, old) for o, old in done)) << 3
+        error |= int(any(happened("CNT_LATE", o, old) for o, old in done)) << 4
+        error |= int(any(happened("CNT_EXPORT_SKIP", o, old) for o, old in done)) << 5
+        return error
+    if reg == "TAG_STATUS":
+        tags = [o.rejected for o, old in done if o.rejected and (old or o.arrival < t)]
+        return tags[-1] if tags else 0
+    if reg == "STATUS":
+        busy = any(o.d0 <= t <= o.handoff for o in outcomes)
+        queued = any(o.arrival < t <= o.d0 for o in outcomes)
+        return int(busy) << 3 | int(queued) << 4
+    raise ValueError(f"no timing rule for {reg}")
+
+
+READ_MASK = {"STATUS": 0x18, "ERROR": 0x3C, "TAG_STATUS": 0x7}
+
+
 def stall_window(spec, outcomes):
     if isinstance(spec, list):
         return tuple(spec)
@@ -491,6 +542,12 @@ def write_case(folder, defn, build):
         host.cmd("start")
         for line in lines:
             host.cmd(line)
+        reads = batch.get("reads", [])
+        if reads and lines:
+            raise ValueError("timed reads need a batch without register writes")
+        for reg, t in reads:
+            value = register_at(reg, t, outcomes, counted)
+            host.cmd(f"read_at {t} {REG[reg]:02x} {value:x} {READ_MASK.get(reg, 0xFFFFFFFF):x}")
         if reset is not None and index == reset["after_batch"]:
             cut = reset["idle"]
             host.cmd(f"idle {cut}")

@@ -141,15 +141,13 @@ def test_queued_behind_a_decode_until_its_start(two_banks):
     assert mask & STATUS_QUEUED and not value & STATUS_QUEUED
 
 
-def test_busy_edges_are_left_out_of_an_exact_read(two_banks):
+def test_busy_from_decode_start_to_handoff(two_banks):
     state, _, _ = two_banks
     sim, outs = run(state, [], [packet(1, 5)])
     d0, h = outs[0].d0, outs[0].handoff
-    for cycle in (d0, h + 1):
-        assert not status_at(sim, cycle)[1] & STATUS_BUSY
-    for cycle, level in ((d0 - 1, 0), (d0 + 1, STATUS_BUSY), (h - 1, STATUS_BUSY), (h + 2, 0)):
+    for cycle, busy in ((d0 - 1, 0), (d0, 1), (h, 1), (h + 1, 0)):
         value, mask = status_at(sim, cycle)
-        assert mask & STATUS_BUSY and value & STATUS_BUSY == level
+        assert mask & STATUS_BUSY and bool(value & STATUS_BUSY) == bool(busy)
 
 
 def test_loose_read_masks_queued_near_a_one_cycle_wait(two_banks):
