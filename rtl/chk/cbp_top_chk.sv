@@ -40,10 +40,10 @@ module cbp_top_chk
   localparam int unsigned COUNT_W = 3;
   localparam int unsigned BEAT_COUNT_W = 5;
 
-  // Least BUDGET that is kept: a one-beat packet behind a decode cut off before its opening
-  // pass, and a decoded syndrome whose last beat just misses a step decision of a decode with
-  // a higher BUDGET. An all-zero or rejected syndrome does not limit the decode ahead, so with
-  // a lower BUDGET it is held to the one ahead.
+  // Smallest BUDGET the bound holds for: 74 behind a decode cut off before its opening pass,
+  // and 123 for a decoded syndrome that captured a lower BUDGET than the one ahead, because a
+  // step decided before it was queued runs to its end. An all-zero or rejected syndrome does
+  // not limit the decode ahead, so with a lower BUDGET it is held to that syndrome's BUDGET.
   localparam int unsigned FLOOR_EQUAL = D_INIT - 1 + D_FIN + 2 * (COR_BEATS + 1) - 1;
   localparam int unsigned FLOOR_LOWER = ITER_WORST + D_FIN + D_INIT + D_FIN + COR_BEATS + 1;
 
