@@ -135,6 +135,13 @@ Register port
        must stay set
      - ``cover_tag_beat_count``, ``cover_tag_slot_invalid``, ``cover_seq_gap``
      - ``error_clear_at_set``
+   * - the cycle in which ``CNT_SYNDROMES``, ``CNT_CUTOFF``, ``CNT_CORRECTIONS``,
+       ``CNT_REJECTED`` and ``CNT_LATE`` change, each read in the cycle of its event and, in a
+       batch with the same timing, in the cycle after it, ``ERROR.TAG`` and ``ERROR.LATE``
+       still clear in the cycle of their event, and ``STATUS.BUSY`` read on both sides of its
+       first and last cycle
+     - ``read_register.status``, ``read_register.cnt_cutoff``
+     - ``deadline_behind_cut``
    * - a second write or read offered in the cycle after the first one's handshakes, with the
        first response held back by ``bready`` or ``rready`` for one and for three cycles. The
        response must stay valid and the second request waits for it
@@ -333,6 +340,17 @@ Deadline
    * - restart denied by the deadline
      - ``cover_stop_cut_restart``
      - ``restart_at_cutoff``
+   * - a one-beat packet accepted in ``d0 + 1`` behind a decode cut off before its opening
+       pass, with BUDGET 64 and 73 for both: its correction leaves at age 74, which the bound
+       checker allows because BUDGET is below 74
+     - ``cover_stop_cut_before_open``
+     - ``deadline_behind_cut``
+   * - a lower BUDGET behind a higher one (580, then 76) on the maximum code with every ordering
+       beat in conflict: a decoded syndrome queued during the opening pass of the decode ahead
+       (age 84), one accepted in the cycle before an iteration decision (age 119), and a
+       rejected packet behind a decode that runs to its own cut-off (age 531)
+     - ``cover_stop_cut_before_open``, ``cover_stop_cut_iteration``
+     - ``deadline_lower_budget``
 
 Bank swap
 ~~~~~~~~~
