@@ -167,8 +167,9 @@ specification before the affected RTL was written.
        can follow at once and still needs its correction, 9 cycles late.
      - serious
      - RESERVE covers both 25-beat corrections in full with the next syndrome arriving one
-       cycle later (64 cycles).
-     - ``deadline_all_stall`` and a self-test of the model
+       cycle later (64 cycles). A decode cut off before its opening pass still ends its issue at
+       ``d0 + 9``, so the bound holds from a BUDGET of 74 (interface specification, Deadline).
+     - ``deadline_all_stall``, ``deadline_behind_cut`` and a self-test of the model
    * - DR-20
      - The late flag can become true while the status beat already waits under backpressure,
        and AXI4-Stream forbids changing it then.

@@ -68,9 +68,11 @@ issues its last command by ``y + 23`` (opening pass) or ``y + 55`` (iteration, r
 age of at most ``C − 1``, whatever the check results, so also for a decode that never
 converges. The tail after the last command is fixed by the specification (check at ``e + 7``,
 handoff at ``e + 16`` at the earliest, 25 beats), and ``RESERVE`` covers it and the correction
-queued behind. This last composition is not proved formally. The end-to-end bound is the
-``correction_within_budget`` assertion of ``cbp_top_chk``, checked in every top-level test whose
-correction stream is never stalled.
+queued behind, within the limits of the interface specification (Deadline): a BUDGET of at least
+74 that is not lower than the one ahead, and 123 for a decoded syndrome behind a higher one.
+This last composition is not proved formally. The end-to-end bound is the
+``correction_within_budget`` assertion of ``cbp_top_chk``, checked with those limits in every
+top-level test whose correction stream is never stalled.
 
 Assumptions
 -----------
