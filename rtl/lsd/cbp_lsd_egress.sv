@@ -79,11 +79,14 @@ module cbp_lsd_egress
   assign status_accept = out_valid && m_cor_tready && out_status;
   assign advance = out_valid && m_cor_tready && !out_status;
   assign free = !busy || status_accept;
-  assign take = rst_n && free && next_valid && (!next.job || result.valid);
+  // The internal handshakes leave rst_n out, so the reset does not reach job.done and the
+  // counters through them. Every state they move has its own reset, and a take in reset only
+  // reads the correction queue and writes the unused ring. Only m_cor_tvalid keeps rst_n.
+  assign take = free && next_valid && (!next.job || result.valid);
   assign take_outcome = next.job ? result.outcome : next.outcome;
   assign take_solved = next.job && (result.outcome == OUT_SOLVED);
 
-  assign result.ready = rst_n && free && next_valid && next.job;
+  assign result.ready = free && next_valid && next.job;
 
   // Queue of dispatched entries
   logic pop_head;
@@ -198,9 +201,9 @@ module cbp_lsd_egress
   assign m_cor_tlast = out_status;
 
   // The status beat leaves
-  assign dispatch.leave = rst_n && status_accept;
+  assign dispatch.leave = status_accept;
   assign dispatch.leave_index = held_index;
-  assign csr.outcome_valid = rst_n && status_accept;
+  assign csr.outcome_valid = status_accept;
   assign csr.outcome = held_outcome;
 
 endmodule

@@ -142,7 +142,7 @@ module cbp_lsd_egress_chk
 
   // Reset
   a_valid_low_in_reset :
-  assert property (!rst_n |-> !m_cor_tvalid && !result_ready && !leave && !outcome_valid);
+  assert property (!rst_n |-> !m_cor_tvalid);
   a_dispatch_ready :
   assert property (dispatch_ready == rst_n);
 
