@@ -52,6 +52,7 @@ module cbp_lsd_loader
   } entry_t;
 
   // Load state
+  logic                  open;
   logic                  accept;
   logic                  first_accept;
   logic                  in_load;
@@ -67,8 +68,11 @@ module cbp_lsd_loader
   assign first_header = s_cfg_tdata;
   assign image_bank = in_load ? load_bank : csr.load_bank;
 
-  assign s_cfg_tready = rst_n && !hold.bank_busy[image_bank] && !pacing && !finishing;
-  assign accept = s_cfg_tvalid && s_cfg_tready;
+  // Only the port ready carries rst_n. A beat taken in reset moves flops with a reset of their
+  // own, and the late reset net stays off the load start and the classification behind it.
+  assign open = !hold.bank_busy[image_bank] && !pacing && !finishing;
+  assign s_cfg_tready = rst_n && open;
+  assign accept = s_cfg_tvalid && open;
   assign first_accept = accept && !in_load;
 
   always_ff @(posedge clk) begin
