@@ -53,7 +53,8 @@ module cbp_lsd_egress
       };
   assign next = head_valid ? head : incoming;
   assign next_valid = head_valid || dispatch.valid;
-  assign dispatch.ready = rst_n;
+  // The ring holds every entry the intake can hold, so every dispatch is taken, in reset too
+  assign dispatch.ready = 1'b1;
 
   // Sending state
   logic                        busy;

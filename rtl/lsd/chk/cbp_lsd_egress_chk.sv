@@ -144,7 +144,7 @@ module cbp_lsd_egress_chk
   a_valid_low_in_reset :
   assert property (!rst_n |-> !m_cor_tvalid);
   a_dispatch_ready :
-  assert property (dispatch_ready == rst_n);
+  assert property (dispatch_ready);
 
   // The queue of dispatched entries never overflows
   a_queue_bounded :
