@@ -60,8 +60,11 @@ module cbp_ingress
   logic                                any_set;
   cbp_job_t                            job_next;
 
+  // Only the port ready carries rst_n, so the late reset net stays off the packet end and the
+  // register events. A beat seen in reset moves reset flops and the syndrome rows, which every
+  // packet writes again before they are read.
   assign s_syn_tready = rst_n & ~full_q;
-  assign accept = s_syn_tvalid & s_syn_tready;
+  assign accept = s_syn_tvalid & ~full_q;
   assign packet_end = accept & s_syn_tlast;
   assign first_beat = (beat_q == '0);
 
