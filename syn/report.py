@@ -9,9 +9,10 @@ MACRO_PREFIX = "fake"
 PATHS_SHOWN = 10
 FIGURES = ("corner", "leaf_cells", "worst_slack", "total_negative_slack", "failing_endpoints",
            "worst_hold_slack", "failing_hold_endpoints")
-CLASSES = ("reg2reg", "from_inputs", "to_outputs")
+CLASSES = ("reg2reg", "from_inputs", "to_outputs", "from_reset")
 CLASS_NAMES = {"reg2reg": "register to register", "from_inputs": "from inputs",
-               "to_outputs": "to outputs"}
+               "to_outputs": "to outputs", "from_reset": "from rst_n"}
+RESET_PATHS = ("reset_setup", "reset_hold")
 
 NUMBER = r"[\d.]+(?:[eE][+-]?\d+)?"
 COUNT_LINE = re.compile(rf"^\s*(\d+)\s+({NUMBER}|-)\s+(\S+)$")
@@ -129,7 +130,7 @@ def synth_figures(text, top):
 def timing_figures(text):
     figures = {}
     classes = {}
-    paths = {"setup": [], "hold": []}
+    paths = {"setup": [], "hold": [], "reset_setup": [], "reset_hold": []}
     failing = []
     ended = False
     for line in text.splitlines():
@@ -161,6 +162,9 @@ def timing_figures(text):
         raise ReportError("timing summary is cut short")
     if not paths["setup"] or not paths["hold"]:
         raise ReportError("no timing paths in the timing summary")
+    for kind in RESET_PATHS:
+        if (classes[("from_reset", kind[6:])] is None) != (not paths[kind]):
+            raise ReportError(f"the {kind} path does not match the rst_n figure")
     for kind in paths:
         paths[kind].sort(key=lambda path: path[0])
     failing.sort(key=lambda pair: pair[3])
@@ -243,6 +247,14 @@ def main():
         print(f"{'start unit':<28} {'end unit':<28} {'endpoints':>9} {'worst (ps)':>10} {'cells':>5}")
         for start_unit, end_unit, count, slack, path_cells, _, _, _ in failing:
             print(f"{start_unit[:28]:<28} {end_unit[:28]:<28} {count:>9} {slack:>10.1f} {path_cells:>5}")
+    if paths["reset_setup"] or paths["reset_hold"]:
+        print()
+        print("worst rst_n paths")
+        print(f"{'slack (ps)':>10} {'cells':>5}  check  end  (units)")
+        for kind in RESET_PATHS:
+            for slack, path_cells, _, end, units in paths[kind]:
+                print(f"{slack:>10.1f} {path_cells:>5}  {kind[6:]:<5}  {end}  "
+                      f"({units.replace(',', ', ')})")
     for kind in ("setup", "hold"):
         print()
         print(f"worst {kind} paths")

@@ -18,10 +18,15 @@ foreach netlist $::env(CBP_NETLISTS) {
 link_design -no_black_boxes $top
 read_sdc $::env(SDC_FILE)
 
-# The reset net has no buffer tree before placement, so its single unbuffered net to every flop
-# would swamp the report. Paths from rst_n are timed after placement, once the net is buffered.
-if {[llength [get_ports -quiet rst_n]] > 0} {
-  set_false_path -from [get_ports rst_n]
+# Reset tree. The flow builds the buffer tree of rst_n at placement, and the netlist has only
+# the synthesis repeaters on it, without wires. We add 400 ps for the tree to the maximum input
+# delay of rst_n and time every path from it, which is our estimate from the trees that placement
+# built in three runs (syn/README.rst, Reset tree). The minimum delay stays the port's, because
+# the tree only makes the reset later.
+set reset_tree 400
+set reset [get_ports -quiet rst_n]
+if {[llength $reset] > 0} {
+  set_input_delay -clock $port_clock -max [expr {$io_max + $reset_tree}] $reset
 }
 
 # Port paths are picked by their ports, because filters on every register pin slow the search
@@ -85,7 +90,8 @@ puts $summary "failing_endpoints [sta::endpoint_violation_count max]"
 puts $summary "worst_hold_slack [format %.1f [sta::worst_slack -min]]"
 puts $summary "failing_hold_endpoints [sta::endpoint_violation_count min]"
 
-foreach {class filter ports} [list from_inputs -from $inputs to_outputs -to $outputs] {
+foreach {class filter ports} [list from_inputs -from $inputs to_outputs -to $outputs \
+    from_reset -from $reset] {
   foreach {delay kind} {max setup min hold} {
     set worst {}
     if {[llength $ports] > 0} {
@@ -109,6 +115,20 @@ set hold_ends [find_timing_paths -path_delay min \
   -group_path_count $path_count -endpoint_path_count 1 -sort_by_slack]
 foreach path_end $hold_ends {
   puts $summary [path_line hold $path_end]
+}
+
+# Worst setup and hold path from rst_n, and the full reports of the worst setup paths
+close [open $reports/cbp_sta_reset.txt w]
+if {[llength $reset] > 0} {
+  foreach {delay kind} {max reset_setup min reset_hold} {
+    foreach path_end [find_timing_paths -path_delay $delay -from $reset \
+        -group_path_count 1 -endpoint_path_count 1] {
+      puts $summary [path_line $kind $path_end]
+    }
+  }
+  report_checks -path_delay max -from $reset -group_path_count $report_count \
+    -endpoint_path_count 1 -sort_by_slack -fields {fanout cap slew} -digits 1 \
+    > $reports/cbp_sta_reset.txt
 }
 
 # Full reports of the worst setup paths
@@ -152,7 +172,7 @@ foreach endpoint $worst_ends {
 
 # Register to register, last because it cuts every port path
 if {[llength $inputs] > 0} {
-  set_false_path -from $inputs
+  set_false_path -from [concat $inputs $reset]
 }
 if {[llength $outputs] > 0} {
   set_false_path -to $outputs
