@@ -257,28 +257,29 @@ module cbp_lsd_csr
     increment[CNT_LOADS] = SYN_COUNT_W'(csr.load_done);
   end
 
-  // A counter that steps by one adds in parallel with its event and the event only selects,
-  // which keeps m_cor_tready and the other late event pulses off the carry chain. Only
-  // SYN_DROPPED adds a count.
+  // A counter that steps by one adds and saturates in parallel with its event, and the event only
+  // selects the result, which keeps m_cor_tready, the export release and the other late event
+  // pulses off the carry chain and the saturation test. Only SYN_DROPPED adds a count.
   for (genvar i = 0; i < COUNTERS; i++) begin : g_counter
-    logic [CNT_W:0] sum;
+    logic [CNT_W-1:0] next;
 
     if (i == CNT_SYN_DROPPED) begin : g_add
-      assign sum = {1'b0, counter[i]} + (CNT_W + 1)'(increment[i]);
-    end else begin : g_step
-      logic [CNT_W:0] plus_one;
+      logic [CNT_W:0] sum;
 
-      assign plus_one = {1'b0, counter[i]} + 1'b1;
-      assign sum = (increment[i] != '0) ? plus_one : {1'b0, counter[i]};
+      assign sum  = {1'b0, counter[i]} + (CNT_W + 1)'(increment[i]);
+      assign next = sum[CNT_W] ? CNT_MAX : sum[CNT_W-1:0];
+    end else begin : g_step
+      logic [CNT_W-1:0] stepped;
+
+      assign stepped = (counter[i] == CNT_MAX) ? CNT_MAX : counter[i] + 1'b1;
+      assign next = (increment[i] != '0) ? stepped : counter[i];
     end
 
     always_ff @(posedge clk) begin
       if (!rst_n || clear_counters) begin
         counter[i] <= '0;
-      end else if (sum[CNT_W]) begin
-        counter[i] <= CNT_MAX;
       end else begin
-        counter[i] <= sum[CNT_W-1:0];
+        counter[i] <= next;
       end
     end
   end
