@@ -88,8 +88,10 @@ module cbp_lsd_intake_cor
   logic                   cut_now;
   logic                   write;
 
+  // Only the port ready carries rst_n, so the late reset net stays off the framing and the
+  // counters behind it. A beat seen in reset moves reset flops and the seq register only.
   assign s_cor_tready = rst_n;
-  assign accept = s_cor_tvalid && s_cor_tready;
+  assign accept = s_cor_tvalid;
   assign beat_seq = s_cor_tuser[SEQ_W-1:0];
   assign status_flag = s_cor_tuser[USER_STATUS];
 
