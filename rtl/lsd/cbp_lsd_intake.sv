@@ -110,6 +110,9 @@ module cbp_lsd_intake
   logic     [EXPORT_BUFS-1:0]                    queued_match;
   logic                                          job_carries;
   logic     [EXPORT_BUFS-1:0]                    engine_reads;
+  logic     [  COR_QUEUE-1:0][  EXPORT_BUFS-1:0] entry_buf_equal;
+  logic     [  COR_QUEUE-1:0]                    entry_cut_equal;
+  logic     [EXPORT_BUFS-1:0]                    head_buf_equal;
 
   // Correction framer and queue RAMs
   assign room = (count_q != COR_COUNT_W'(COR_QUEUE));
@@ -289,18 +292,31 @@ module cbp_lsd_intake
 
   assign csr.cor_count = count_q + COR_COUNT_W'(entry_open);
 
+  // Seq compares of every entry, picked by the head index afterwards. The head's seq mux is
+  // as deep as the compare, and both lie on the path from the head pointer to the job start
+  // and the engine's first read, so they run side by side instead of in series.
+  always_comb begin
+    for (int i = 0; i < COR_QUEUE; i++) begin
+      entry_cut_equal[i] = (seq_q[i] == cut_seq);
+      for (int b = 0; b < EXPORT_BUFS; b++) begin
+        entry_buf_equal[i][b] = (seq_q[i] == buf_seq[b]);
+      end
+    end
+  end
+
   // Oldest undispatched entry
   assign head_pending = pending_q[next_q];
   assign head_job = job_q[next_q];
   assign head_seq = seq_q[next_q];
-  assign head_missing = missing_q[next_q] || (cut_valid && cut_seq == head_seq);
+  assign head_buf_equal = entry_buf_equal[next_q];
+  assign head_missing = missing_q[next_q] || (cut_valid && entry_cut_equal[next_q]);
   assign head_late = expired_q[next_q] || expiring_q[next_q];
 
   always_comb begin
     export_present = 1'b0;
     export_buf = '0;
     for (int b = EXPORT_BUFS - 1; b >= 0; b--) begin
-      if (buf_complete[b] && buf_seq[b] == head_seq) begin
+      if (buf_complete[b] && head_buf_equal[b]) begin
         export_present = 1'b1;
         export_buf = BUF_W'(b);
       end
@@ -387,10 +403,10 @@ module cbp_lsd_intake
       release_bufs[b] = buf_busy[b] && (
           (release_start && buf_seq[b] == packet_seq)
           || (job.done && engine_q && buf_seq[b] == engine_seq_q)
-          || (late_job && !engine_reads[b] && buf_seq[b] == head_seq));
+          || (late_job && !engine_reads[b] && head_buf_equal[b]));
       queued_match[b] = entry_open && packet_seq == buf_seq[b];
       for (int i = 0; i < COR_QUEUE; i++) begin
-        queued_match[b] = queued_match[b] || (held_q[i] && seq_q[i] == buf_seq[b]);
+        queued_match[b] = queued_match[b] || (held_q[i] && entry_buf_equal[i][b]);
       end
     end
   end
