@@ -115,8 +115,8 @@ measured it.
 | antecedents of the checkers, a cover next to every implication | every cover hit or listed with its reason | 160 of 160 hit over 186 assertions with 160 implications, none listed | `make coverage` |
 | SymbiYosys proofs (order and completeness, deadline decisions, step lengths, bank ownership) | all pass | 4 of 4 pass, the step proof bounded at 64 cycles | `make formal` |
 | mutant table, 30 one-line faults on copies of the RTL | every fault caught or proved equivalent, at most two waived | 24 caught, 5 proved equivalent, 1 waived (m07) | `make mutants` |
-| clock on ASAP7, slow corner, whole block before placement | 575 MHz | met on the fourth run, on the RTL of this landing: 1,647,269 cells, 240,635 µm², 248 macros, worst setup slack +217.2 ps (inside a variable-node bank), inputs +336.6 ps, outputs +614.6 ps, hold +48.8 ps | `make synth` |
-| layout at 575 MHz, WC and BC corners | routed, no DRC, no negative slack | not met: 6 of the 7 decoder runs clean, 0 unrouted nets and 0 DRC each, setup and hold at WC / BC: register file (`csr`, 64 lanes, 2,892 cells: setup +414.0 / +567.3 ps, hold +7.6 / +43.4 ps), check-node array (`cn_array`, 2 lanes, 13,937 cells: setup +260.6 / +807.5 ps, hold +24.5 / +30.2 ps), controller (`iter_ctrl`, 64 lanes, 16,858 cells: setup +59.2 / +402.7 ps, hold +23.5 / +40.0 ps), message store (`msg_store`, 2 lanes, 16,084 cells: setup +277.2 / +506.1 ps, hold +35.9 / +40.9 ps), stream units (`stream`, 2 lanes, 11,192 cells: setup +91.2 / +432.3 ps, hold +26.9 / +41.2 ps) and variable-node array (`vn_array`, 1 lane, 21,313 cells: setup +295.1 / +552.1 ps, hold +30.0 / +40.1 ps). `make pnr-report` read each of them as clean from its own summary, `cn_array`, `iter_ctrl` and `msg_store` after they were laid out again on the current RTL. The bank manager with the loader (`bank_load`) missed four times. With a hold margin on the repair its third run closed hold at the macro pins through global routing (setup +0.5 ps, hold +38.7 ps), and its detailed routing was stopped twice by the out-of-memory killer, at 17.3 and 15.9 GB, while other jobs shared the machine (see `syn/README.rst`) | `make pnr` |
+| clock on ASAP7, slow corner, whole block before placement | 575 MHz | met on the sixth run, on the RTL of this landing, with every path from `rst_n` timed behind a 400 ps estimate of the reset tree: 1,647,701 cells, 240,673 µm², 248 macros, worst setup slack +13.7 ps (from `rst_n` through the loader's acceptance and the swap check into a counter), register to register +217.2 ps (inside a variable-node bank), inputs +386.6 ps, outputs +129.3 ps, hold +48.8 ps | `make synth` |
+| layout at 575 MHz, WC and BC corners | routed, no DRC, no negative slack | not met: 6 of the 7 decoder runs clean, 0 unrouted nets and 0 DRC each, setup and hold at WC / BC: register file (`csr`, 64 lanes, 2,892 cells: setup +414.0 / +567.3 ps, hold +7.6 / +43.4 ps), check-node array (`cn_array`, 2 lanes, 13,937 cells: setup +260.6 / +807.5 ps, hold +24.5 / +30.2 ps), controller (`iter_ctrl`, 64 lanes, 16,858 cells: setup +59.2 / +402.7 ps, hold +23.5 / +40.0 ps), message store (`msg_store`, 2 lanes, 16,084 cells: setup +277.2 / +506.1 ps, hold +35.9 / +40.9 ps), stream units (`stream`, 2 lanes, 11,011 cells: setup +97.5 / +423.3 ps, hold +29.2 / +43.5 ps, laid out again on the RTL of this landing) and variable-node array (`vn_array`, 1 lane, 21,313 cells: setup +295.1 / +552.1 ps, hold +30.0 / +40.1 ps). `make pnr-report` read each of them as clean from its own summary, `cn_array`, `iter_ctrl` and `msg_store` after they were laid out again on the current RTL. The bank manager with the loader (`bank_load`) missed four times. With a hold margin on the repair its third run closed hold at the macro pins through global routing (setup +0.5 ps, hold +38.7 ps), and its detailed routing was stopped twice by the out-of-memory killer, at 17.3 and 15.9 GB, while other jobs shared the machine (see `syn/README.rst`) | `make pnr` |
 | gate-level check of the top level, from X in Icarus | passes one test, control outputs known after reset | passes at 2 lanes: 129,912-cell netlist with 40 register-file macros, 1,583 cycles from X, 6,183 checks against the model, every control output and register known after reset | `make gate` |
 
 The accuracy figure comes from the reference model, which the RTL matches bit for bit in every
@@ -165,9 +165,9 @@ front end's gate-level check.
 | logical failures of windowed decoding against a decode of each whole experiment, float64 decoder on both, toric window codes | reported, windowed not far above whole-history | 1,000 memory experiments at each rate: 186 against 174 at p = 1 %, 49 against 45 at p = 0.5 % | `make window-history` |
 | one round every 575 cycles with every decode at the deadline, 96-entry tables, `W · RB = 12` | no stall with `C = 3` | no stall cycle with `C = 3`, stalls counted and every commit exact with `C = 1` (`wr2_rate_c3`, `wr2_rate_c1`) | `make test` |
 | mutant table, 30 one-line faults on copies of the RTL | every fault caught or proved equivalent, at most two waived | 28 caught, 2 proved equivalent, 0 waived | `make mutants` |
-| clock on ASAP7, slow corner, before placement | 575 MHz | met: 99,930 cells with 2 register-file macros (the commit tables), 13,448 µm², worst setup slack +176.6 ps (register to register, from the commit engine into a ring row through the intake's admission), from inputs +491.7 ps, to outputs +235.9 ps, hold +53.6 ps | `make synth-window` |
+| clock on ASAP7, slow corner, before placement | 575 MHz | met on the RTL of this landing, with every path from `rst_n` timed: 100,355 cells with 2 register-file macros (the commit tables), 13,493 µm², worst setup slack +87.0 ps (from `rst_n` to `s_rnd_tready`), register to register +188.4 ps, from inputs +507.2 ps, hold +53.6 ps | `make synth-window` |
 | gate-level check, from X in Icarus | passes one test, control outputs known after reset | fails: on the 2-lane netlist (13,675 cells, 2 register-file macros), case `random_two_type_31_lanes2`, every control output is known after reset, but `ROUND_NEXT` reads `00X00000` at cycle 48 (2 errors in 46,618 checks). The X is the cell models' view of a reset that ABC merged into the intake's `round_next` increment logic, not a missing reset ([doc/known_issues.rst](doc/known_issues.rst)) | `make gate-window` |
-| layout at 575 MHz, WC and BC corners | routed, no DRC, no negative slack | met by both runs, 0 unrouted nets and 0 DRC each, setup and hold at WC / BC: `window_stream` (2 lanes, 9,784 cells: setup +73.6 / +413.4 ps, hold +90.6 / +14.3 ps) and `window_csr` (64 lanes, 5,701 cells with the 2 table macros: setup +372.7 / +526.1 ps, hold +100.1 / +20.2 ps) | `make pnr` |
+| layout at 575 MHz, WC and BC corners | routed, no DRC, no negative slack | met by both runs on the RTL of this landing, 0 unrouted nets and 0 DRC each, setup and hold at WC / BC: `window_stream` (2 lanes, 10,617 cells: setup +19.8 / +381.3 ps, hold +94.2 / +15.3 ps) and `window_csr` (64 lanes, 5,736 cells with the 2 table macros: setup +404.1 / +548.9 ps, hold +99.5 / +20.0 ps) | `make pnr` |
 
 ## Localized-statistics post-processor
 
