@@ -807,9 +807,9 @@ Gaps
 ~~~~
 
 The front end's half of ``make coverage`` (``python3 dv/window/run_tests.py --coverage`` and
-then ``dv/cov/report.py --block "front end"``, 39 runs) measured 744 of 752 lines and 328 of 332
-branches of ``rtl/window`` (763 of 771 lines, 99.0 %, and 339 of 343 branches, 98.8 %, with the
-shared rotator and RAM wrapper), and every one of the 55 cover points was hit. The ``default``
+then ``dv/cov/report.py --block "front end"``, in the last ``.ci/run``) measured 764 of 771 lines
+(99.1 %) and 340 of 343 branches (99.1 %) of ``rtl/window`` with the shared rotator and RAM
+wrapper, and every one of the 55 cover points was hit. The ``default``
 arms of the state machines of ``cbp_window_csr`` and ``cbp_window_commit_walk`` are excluded,
 because every transition goes to a listed state and reset starts in one. They stay in the RTL to bring a corrupted state back to idle. The misses
 are these:
@@ -821,8 +821,6 @@ are these:
   it during the table walk and during the wait.
 * The arm of ``cbp_window_intake`` for a first round beat that writes no row, which no case
   reaches.
-* The time-out of a taken correction in ``cbp_window_commit_store``, because no case sends a
-  correction that lacks its ``tlast`` past ``TIMEOUT + 24`` cycles.
 
 Three antecedents of the checkers are waived because no case can reach them, so their
 assertions never check anything: ``decided_leaves`` at place 3, ``a_read_not_updated`` and
