@@ -389,10 +389,10 @@ or waiver that matches nothing.
 Results
 -------
 
-The last instrumented run, of 51 case runs (48 on the default build, two on the two-lane build
-and the joined case), passed every case and gave the figures below. The seven cases from
-``stray_restart`` to ``budget_lowered`` in the table of cases came later and are not in these
-figures.
+The last instrumented run, of 58 case runs (55 on the default build, two on the two-lane build
+and the joined case), passed every case and gave the figures below. It ran on the RTL before the
+intake picked its head compares after the seq compares, a change of the same function whose
+lines were not measured again.
 
 .. list-table::
    :header-rows: 1
@@ -402,19 +402,19 @@ figures.
      - measured
      - target
    * - lines of the shipped RTL
-     - 1,439 of 1,446 (99.5 %)
+     - 1,456 of 1,461 (99.7 %)
      - 90 %
    * - branches of the shipped RTL
-     - 626 of 633 (98.9 %)
+     - 630 of 638 (98.7 %)
      - 90 %
    * - cover points of this plan hit
      - 38 of 38
      - all
    * - implications with a cover of exactly their antecedent
-     - 129 of 129
+     - 130 of 130
      - all
    * - covers of the checkers hit
-     - 163 of 171, with 3 waived and 5 never hit
+     - 165 of 173, with 3 waived and 5 never hit
      - all but the waived
 
 Every folder of ``rtl/`` that the post-processor uses is above 95 % on its own. The

@@ -103,7 +103,7 @@ measured it.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| top-level cases, unit testbenches and model tests | all pass | 134 passed, 0 failed in the last instrumented run, with the cores limited to two (model tests, three unit testbenches, 74 cases on the default build and 56 on the minimal build, each soak case on one build) | `make test` |
+| top-level cases, unit testbenches and model tests | all pass | 138 passed, 0 failed in the last instrumented run (model tests, three unit testbenches, 76 cases on the default build and 58 on the minimal build, each soak case on one build) | `make test` |
 | hard decisions, corrections, status and export against the bit-exact model | match at every iteration | every pass start, finalized hard decision, correction, status beat and export beat of every case is compared | `make test` |
 | converged corrections satisfy He = s | always | checked by the testbench on every converged correction | `make test` |
 | corrections in order, one per syndrome, own sequence number | always | checked on every correction; proved at small size (order and completeness) | `make test`, `make formal` |
@@ -155,10 +155,10 @@ front end's gate-level check.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| syndrome and commit packets against the transaction-level model | match | 40 passed, 0 failed in the window runner, instrumented: the model's 121 tests, 36 cases on the 64-lane build, one on a 2-lane build and the two joined cases. Every packet of every case is compared, and every read of a status bit or counter where the specification fixes its value | `make test` |
+| syndrome and commit packets against the transaction-level model | match | 47 passed, 0 failed in the window runner, instrumented: the model's 144 tests, 43 cases on the 64-lane build, one on a 2-lane build and the two joined cases. Every packet of every case is compared, and every read of a status bit or counter where the specification fixes its value | `make test` |
 | front end joined to `cbp_top`, commits against the model with the decoder's bit-exact model in the loop | match, every correction within BUDGET, `s_cor_tready` never low | `joined_decoder` (10 memory experiments on the toric window codes at p = 1 %, 107 corrections, longest 950 cycles) and `joined_wr1` (an X window cut off at the deadline with an all-zero Z window behind it, 96-entry tables, longest correction 1,103 cycles) pass | `make test` |
-| line and branch coverage of the front end's shipped RTL | 90 % each, every cover point hit | lines 99.1 % (759 of 766), branches 99.1 % (337 of 340), 55 of 55 cover points, two state-machine default arms excluded | `make coverage` |
-| antecedents of the front end's checkers, a cover next to every implication | every cover hit or waived with its reason | 111 of 114 hit, 3 waived (unreachable), 0 never hit, 0 implications without a cover, over 124 assertions with 102 implications | `make coverage` |
+| line and branch coverage of the front end's shipped RTL | 90 % each, every cover point hit | lines 99.1 % (764 of 771), branches 99.1 % (340 of 343), 55 of 55 cover points, two state-machine default arms excluded | `make coverage` |
+| antecedents of the front end's checkers, a cover next to every implication | every cover hit or waived with its reason | 113 of 116 hit, 3 waived (unreachable), 0 never hit, 0 implications without a cover, over 125 assertions with 103 implications | `make coverage` |
 | planted faults against the checkers' assertions, on scratch copies of the RTL | reported | 31 of 34 rows caught. Missed: f20 and f22 (first tries) and f33, so `a_read_not_updated` has never been seen to fire | `make window-faults` |
 | SymbiYosys proofs at 2 lanes, W up to 3 (commit order and one packet per window, ring writes, `s_cor_tready`, commit latency) | all pass | 4 of 4 pass, unbounded by k-induction | `make formal` |
 | logical failures of the joined run | reported | 3 of 10 experiments in `joined_decoder` and 1 of 4 in `joined_wr1`, both of type Z, as the model scores them | `make test` |
@@ -219,7 +219,7 @@ post-processor, and `make synth-lsd` synthesizes it. Its open points are listed 
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| top-level cases, the elimination unit's testbench and model tests | all pass | 52 passed, 0 failed in the last instrumented run (48 cases on the 64-lane build, 2 on a 2-lane build, `joined_max` behind `cbp_top` and the model's 46 tests), and the elimination unit's testbench passes | `make test` |
+| top-level cases, the elimination unit's testbench and model tests | all pass | 59 passed, 0 failed in the last instrumented run (55 cases on the 64-lane build, 2 on a 2-lane build, `joined_max` behind `cbp_top` and the model's 49 tests), and the elimination unit's testbench passes | `make test` |
 | every output beat, outcome code, register read and flow-control cycle against the bit-exact model | match | every case's trace is replayed through the model, which compares each `m_syn` and `m_cor` beat, every `tready` and `tvalid` cycle it fixes, every register read and `irq` | `make test` |
 | solved corrections satisfy He = s | always | checked in the model's tests with galois on every solved job and in the bound checkers on every job of the suite | `make test` |
 | one correction out per correction in, in order, with its own sequence number, `s_cor_tready` high outside reset | always | checked by the testbench and the bound checkers on every correction of every case | `make test` |
@@ -228,7 +228,7 @@ post-processor, and `make synth-lsd` synthesizes it. Its open points are listed 
 | logical failures, 20,000 fixed-seed samples of the maximum code at p = 1 % | reported | bit-exact BP model 72, with the post-processor's model 3 (69 of the 72 unconverged decodes solved, 3 cut at the deadline), BP+LSD of the ldpc package 0 | `make lsd-accuracy` |
 | mutant table, 30 one-line faults on copies of the RTL | every fault caught or proved equivalent, at most two waived | 26 caught, 2 proved equivalent, 1 waived (p14), 1 open (p23) | `make mutants` |
 | clock on ASAP7, slow corner, before placement | 575 MHz | met on the RTL of this landing: 480,468 cells with 74 register-file macros, 78,645 µm², worst setup slack +17.1 ps (register to register, from the intake's head pointer through dispatch and the egress's result handshake into the EXPORT_FREED counter), from inputs +34.1 ps, to outputs +646.4 ps, hold +47.9 ps | `make synth-lsd` |
-| line and branch coverage of the post-processor's shipped RTL, cover points, checker antecedents | 90 % each, every cover point hit, a cover next to every implication | lines 99.5 % (1,439 of 1,446), branches 98.9 % (626 of 633), 38 of 38 cover points; 129 of 129 implications have their cover, 163 of 171 checker covers hit, 3 waived, 5 never hit (the register port's hold antecedents), so not yet a gate of the target | `make coverage` |
+| line and branch coverage of the post-processor's shipped RTL, cover points, checker antecedents | 90 % each, every cover point hit, a cover next to every implication | lines 99.7 % (1,456 of 1,461), branches 98.7 % (630 of 638), 38 of 38 cover points; 130 of 130 implications have their cover, 165 of 173 checker covers hit, 3 waived, 5 never hit (the register port's hold antecedents), so not yet a gate of the target | `make coverage` |
 | SymbiYosys proofs at 2 lanes (`s_cor_tready`, first-beat bound, reduced basis) | all pass, bounded proofs state their depth | 3 proofs and a reachability cover pass: `s_cor_tready` unbounded, the first-beat bound to depth 55 and the reduced basis to depth 14; the order proof does not finish and is not run, He = s has no proof ([doc/known_issues.rst](doc/known_issues.rst)) | `make formal` |
 | layout at 575 MHz, WC and BC corners | routed, no DRC, no negative slack | not run | `make pnr` |
 | gate-level check, from X in Icarus | passes one test, control outputs known after reset | not built | |
