@@ -75,15 +75,16 @@ pip provide and runs the same targets, with lint, elaboration and proofs first a
 them at a time, because each of their steps is a single process.
 
 The last `.ci/run`, on a fresh clone with an empty HOME, ran on this machine's eight cores
-beside proof runs and passed in 54 min of wall time and 183 CPU minutes, with 304 passed,
-0 failed and 12 mutant rows skipped as proved, waived or open. It covered lint, elaboration and
-the eight proofs of the decoder and the front end, the three suites (instrumented) with the
+beside a synthesis of the whole decoder and three layout runs, and passed in 1 h 16 min of wall
+time, with 322 passed, 0 failed and 12 mutant rows skipped as proved, waived or open. It covered
+lint, elaboration, the twelve proofs of the three blocks, the three suites (instrumented) with the
 coverage report, and the three mutant tables (decoder 24 killed, 5 proved equivalent and m07
 waived; front end 28 killed and 2 proved equivalent; post-processor 26 killed, 2 proved
-equivalent, p14 waived and p23 open). The post-processor's four proofs joined `make formal`
-after that run and took 5 min 42 s together on two cores (`taskset -c 6,7 make -j2`). The run
-was not repeated with the cores limited to two. Before the post-processor joined, a two-core run
-took 1 h 17 min for 149 CPU minutes, so a two-core run now needs about 100 minutes or more
+equivalent, p14 waived and p23 open). It ran on the RTL before the post-processor's intake picked
+its head compares after the seq compares, a change of the same function after which the
+post-processor's suite passed again (58 passed, 0 failed, not instrumented). The run was not
+repeated with the cores limited to two. Before the post-processor joined, a two-core run took
+1 h 17 min for 149 CPU minutes, so a two-core run now needs about 100 minutes or more
 ([doc/known_issues.rst](doc/known_issues.rst)). Note that the SymbiYosys time-outs count wall
 time, so a proof that gets too little of a loaded machine fails the target.
 
