@@ -474,7 +474,8 @@ belongs to, and rule (a) or (b) releases it.
 An export that is complete before the first beat of its own correction is accepted can be taken
 for a stray by the classification of an earlier correction. A decoder in front of the block must
 therefore start a correction before its export is complete, as ``cbp_top`` does. An export that
-comes earlier can be released before its job starts, and the job then does without it.
+comes earlier can be released before its job starts, and the job then waits for it and is passed
+through at its deadline with DEADLINE.
 
 
 Matching and classification

@@ -623,7 +623,8 @@ Requests that meet
 
 * A correction's first beat accepted in cycle ``s + TIMEOUT``, the last cycle before its window
   times out: the correction is taken.
-* A time-out and a skip of one window in the same cycle: the window is lost as SKIPPED.
+* A correction's first beat accepted in cycle ``s + TIMEOUT + 1`` of an older window that has
+  none: the older window is lost as TIMEOUT.
 * The time-outs of both windows in flight in the same cycle, one without a correction and one whose
   correction has not ended: both are lost as TIMEOUT, and ``CNT_TIMEOUT`` counts two.
 * A correction of the wrong length with REJECTED set: only ``ERROR.MALFORMED`` is set.
