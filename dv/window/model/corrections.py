@@ -11,6 +11,11 @@ A first beat in cycle s + TIMEOUT + 1 is taken here as too late for its window, 
 window is lost in that cycle. The specification's rule for a first beat meeting the time-out
 reads as the one for cycle s + TIMEOUT, and no case aims at the cycle after it. The post-reset
 drain is left out: the cases that use this start their windows after it.
+
+TIMEOUT can be written while windows are in flight. A write takes effect in the cycle its B
+response becomes valid, and from that cycle every limit above uses the new value, so a window
+already past the new limit is lost in that very cycle. Whether the loss lands there or one cycle
+later is not fixed by the ports we see, and the cases keep a few cycles away from that edge.
 """
 
 from dataclasses import dataclass, field
@@ -22,6 +27,32 @@ REJECTED_BIT = 19
 # commit packet after a loss at a time-out, with m_commit ready and TIMEOUT not written
 COMMIT_AFTER_LOSS = 3
 COMMIT_BOUND_EXTRA = 48
+TIMEOUT_MIN = 1200
+NEVER = float("inf")
+
+
+class Timeout:
+    """TIMEOUT as it reads in each cycle: the value at reset of the timeline and the writes to it,
+    each as (cycle the write takes effect, data)."""
+
+    def __init__(self, value, writes=()):
+        self.steps = [(-NEVER, stored(value))] + sorted((cycle, stored(data)) for cycle, data in writes)
+
+    def at(self, cycle):
+        return [value for start, value in self.steps if start <= cycle][-1]
+
+    def first_past(self, base, extra, since):
+        """The first cycle t from since on with t >= base + TIMEOUT(t) + extra."""
+        ends = [start for start, _ in self.steps[1:]] + [NEVER]
+        for (start, value), end in zip(self.steps, ends):
+            cycle = max(start, since, base + value + extra)
+            if cycle < end:
+                return cycle
+        return NEVER
+
+
+def stored(data):
+    return max(TIMEOUT_MIN, data & 0xFFFF)
 
 
 @dataclass
@@ -57,16 +88,9 @@ class Link:
     flags: set = field(default_factory=set)
 
 
-def first_beat_limit(window, timeout):
-    return window.last + timeout
-
-
-def tlast_limit(window, timeout):
-    return window.last + timeout + TLAST_EXTRA
-
-
 def settle(windows, beats, timeout):
     """Replays the beats against the windows, which are listed in the order they were sent.
+    timeout is a number or a Timeout with writes.
 
     A window is in flight from the cycle after its last beat. Only the oldest window in flight
     that has no correction runs its first-beat timer, so a younger one whose limit has passed
@@ -74,6 +98,8 @@ def settle(windows, beats, timeout):
     rules allow, and no case depends on it). A taken correction keeps its window's timer
     running until its tlast.
     """
+    if not isinstance(timeout, Timeout):
+        timeout = Timeout(timeout)
     outcomes = [Outcome() for _ in windows]
     link = Link(outcomes)
     state = "idle"
@@ -97,16 +123,16 @@ def settle(windows, beats, timeout):
         while True:
             candidates = []
             if store is not None and outcomes[store].fate is None:
-                limit = tlast_limit(windows[store], timeout) + 1
+                limit = timeout.first_past(windows[store].last, TLAST_EXTRA + 1, outcomes[store].taken)
                 if limit <= tlast_until:
                     candidates.append((limit, "tlast", store))
             open_ones = [k for k in range(len(windows)) if outcomes[k].fate is None and outcomes[k].taken is None]
             if open_ones:
                 oldest = open_ones[0]
-                since = max([first_beat_limit(windows[oldest], timeout) + 1]
+                since = max([windows[oldest].last + 1]
                             + [outcomes[k].cycle if outcomes[k].taken is None else outcomes[k].taken
                                for k in range(oldest)])
-                candidates.append((since, "first", oldest))
+                candidates.append((timeout.first_past(windows[oldest].last, 1, since), "first", oldest))
             candidates = [c for c in candidates if c[1] == "tlast" or c[0] <= until]
             if not candidates:
                 return
@@ -137,7 +163,7 @@ def settle(windows, beats, timeout):
 
         # first beat of a correction
         match = [k for k in waiting(beat.cycle)
-                 if windows[k].seq == beat.seq and beat.cycle <= first_beat_limit(windows[k], timeout)]
+                 if windows[k].seq == beat.seq and beat.cycle <= windows[k].last + timeout.at(beat.cycle)]
         if not match:
             link.drained += 1
             link.flags.add("UNMATCHED")

@@ -1,6 +1,6 @@
 """Time-outs and cut corrections, worked by hand from the Corrections section."""
 
-from .corrections import COR_BEATS, Beat, Sent, commit_bound, correction, settle
+from .corrections import COR_BEATS, Beat, Sent, Timeout, commit_bound, correction, settle
 
 T = 1200
 REJECTED = 1 << 19
@@ -108,6 +108,45 @@ def test_malformed_wins_over_rejected():
 def test_unmatched_correction_is_drained():
     link = settle([Sent(1, 0)], correction(50, 7) + correction(100, 1), T)
     assert fates(link) == ["applied"] and link.drained == 1
+
+
+def test_lowered_timeout_loses_both_windows_in_the_write_cycle():
+    # X taken without a tlast, Z without a correction, both older than 1,225 at the write
+    windows = [Sent(1, 0), Sent(2, 13)]
+    beats = correction(100, 1, beats=10, cut=True)
+    link = settle(windows, beats, Timeout(5000, [(1310, T)]))
+    assert fates(link) == ["timeout", "timeout"]
+    assert [o.cycle for o in link.outcomes] == [1310, 1310]
+    assert link.flags == {"TIMEOUT"} and link.drained == 0
+
+    unwritten = settle(windows, beats, 5000)
+    assert [o.cycle for o in unwritten.outcomes] == [5025, 5014]
+
+
+def test_lowered_timeout_above_the_age_waits_for_the_new_limit():
+    link = settle([Sent(1, 0)], [], Timeout(5000, [(1000, T)]))
+    assert fates(link) == ["timeout"] and link.outcomes[0].cycle == T + 1
+    link = settle([Sent(1, 0)], [], Timeout(5000, [(1300, T)]))
+    assert link.outcomes[0].cycle == 1300
+
+
+def test_lowered_timeout_cuts_a_correction_before_its_tlast():
+    # the tlast is held to cycle 1250, past the new tlast limit of 1224
+    link = settle([Sent(1, 0)], correction(100, 1, stall=1126), Timeout(5000, [(1000, T)]))
+    assert fates(link) == ["timeout"] and link.outcomes[0].cycle == T + 25
+    assert link.rest_beats == 1 and link.drained == 0
+
+
+def test_raised_timeout_keeps_a_window_in_flight():
+    link = settle([Sent(1, 0)], correction(1500, 1), Timeout(T, [(1000, 2000)]))
+    assert fates(link) == ["applied"] and link.drained == 0
+
+
+def test_timeout_write_below_the_floor_reads_as_the_floor():
+    timeout = Timeout(5000, [(100, 500)])
+    assert timeout.at(99) == 5000 and timeout.at(100) == T
+    link = settle([Sent(1, 0)], [], timeout)
+    assert link.outcomes[0].cycle == T + 1
 
 
 def test_commit_bound():
