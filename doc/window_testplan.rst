@@ -299,6 +299,12 @@ Cases
        the window's last beat, after a stall and after a first beat at exactly ``TIMEOUT``, is
        applied, and one cycle later the window is lost at a time-out, its commit three cycles
        after the loss, and the status beat is drained without a count
+   * - ``timeout_lowered_two_windows``
+     - the cut X and dropped Z windows lost together when ``TIMEOUT`` is written from 5000 to 1200
+   * - ``timeout_lowered_one_window``
+     - one unanswered window lost when ``TIMEOUT`` is written down, then two windows applied
+   * - ``timeout_lowered_in_drain``
+     - ``TIMEOUT`` raised, then lowered in the post-reset drain, which ends in the write's cycle
    * - ``ring_wrap_rb_zero``
      - ``RB_X = 1``, ``RB_Z = 0``, ``W = 2``, ``C = 1``, ``Z = 16``, 32 rounds in one experiment,
        all committed, then a disable, ``GEOMETRY`` with ``RB_Z = 1``, an enable and 12 more

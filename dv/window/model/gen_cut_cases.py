@@ -1,5 +1,6 @@
-"""Cases of corrections cut by a reset of the decoder alone, of a tlast at the time-out, and of
-the geometry and round lengths that tripped the checkers, written by gen_cases.py.
+"""Cases of corrections cut by a reset of the decoder alone, of a tlast at the time-out, of
+TIMEOUT written down in flight, and of the geometry and round lengths that tripped the checkers,
+written by gen_cases.py.
 
 Where a fate depends on cycles, we lay the packets and corrections out on a rough timeline and
 let corrections.settle decide. The emitter's latency and the gap between an X and a Z packet
@@ -7,11 +8,13 @@ are not in the specification, so every case is laid out with several of each, an
 built only if all of them give the same fates and the same loss cycles.
 """
 
+from dataclasses import replace
+
 import numpy as np
 
 from . import corrections
-from .corrections import commit_bound, correction, settle, Sent
-from .frontend import REG, STATUS_BITS, TYPES, Answer, FrontEnd, Geometry, Round
+from .corrections import Timeout, commit_bound, correction, settle, Sent
+from .frontend import ERROR_BITS, MASK32, REG, STATUS_BITS, TYPES, Answer, FrontEnd, Geometry, Round
 from .gen_cases import (Case, DecoderPlan, config_commands, enable_commands, final_commands, random_columns,
                         random_rounds, random_table, standard_host, wait_idle)
 
@@ -25,6 +28,13 @@ REJECTED = 1 << corrections.REJECTED_BIT
 # emitter latency from a commit to the next packet's last beat, and the X to Z packet gap
 LATENCIES = (20, 80, 300)
 TYPE_GAPS = (SYN_BEATS + 1, 40)
+# TIMEOUT written down in flight after the host idles, and the cycles its reads and write add
+TIMEOUT_RAISED = 5000
+LOWER_IDLE = 1290
+HOST_DELAYS = (5, 40)
+DRAIN_IDLE = 2400
+DRAIN_FLUSH_DELAY = 2200
+IRQ_ALL = 0x3FF
 
 
 def zero_answer(kind, index, window):
@@ -61,16 +71,20 @@ def decoder_beats(order, sent, seqs, answers):
     return beats
 
 
-def lay_out(geom, counts, answers, latency, type_gap):
-    """Send cycles that agree with the decisions they lead to, and the settled link."""
+def lay_out(geom, counts, answers, latency, type_gap, lowered=None):
+    """Send cycles that agree with the decisions they lead to, the settled link and the cycle
+    of a TIMEOUT write. lowered is (after, data): TIMEOUT written with data, taking effect after
+    cycles from the last beat of the first X window."""
     kinds = geom.decoded()
     keys = [(t, k) for t in kinds for k in range(counts[t])]
     sent = {key: 0 for key in keys}
     for _ in range(100):
         order = sorted(keys, key=lambda key: (sent[key], kinds.index(key[0]), key[1]))
         seqs = {key: n + 1 for n, key in enumerate(order)}
+        written = None if lowered is None else sent[("x", 0)] + lowered[0]
+        timeout = Timeout(geom.timeout, [] if lowered is None else [(written, lowered[1])])
         link = settle([Sent(seqs[key], sent[key]) for key in order],
-                      decoder_beats(order, sent, seqs, answers), geom.timeout)
+                      decoder_beats(order, sent, seqs, answers), timeout)
         decided = {key: link.outcomes[n].cycle for n, key in enumerate(order)}
 
         # commits leave in send order, and a type's next packet follows its commit
@@ -89,33 +103,39 @@ def lay_out(geom, counts, answers, latency, type_gap):
                 wanted[key] = at + type_gap
             at = wanted[key]
         if wanted == sent:
-            return order, sent, link
+            return order, sent, link, written
         sent = wanted
     raise ValueError("the timeline does not settle")
 
 
-def settled_fates(geom, counts, answers):
-    """Fate and loss offset of every window, the same under every latency and gap."""
+def settled_fates(geom, counts, answers, lowered=None):
+    """Fate and loss offset of every window, the same under every latency and gap. A window
+    lost in the cycle a TIMEOUT write takes effect gets the offset "write"."""
     seen = None
     for latency in LATENCIES:
         for type_gap in TYPE_GAPS:
-            order, sent, link = lay_out(geom, counts, answers, latency, type_gap)
-            result = {}
-            for n, key in enumerate(order):
-                outcome = link.outcomes[n]
-                offset = outcome.cycle - sent[key] if outcome.fate == "timeout" else None
-                result[key] = (outcome.fate, offset)
-            if seen is not None and result != seen:
-                raise ValueError(f"fates depend on the timeline: {seen} against {result}")
-            seen = result
+            for host_delay in HOST_DELAYS if lowered else (0,):
+                shifted = None if lowered is None else (lowered[0] + host_delay, lowered[1])
+                order, sent, link, written = lay_out(geom, counts, answers, latency, type_gap, shifted)
+                result = {}
+                for n, key in enumerate(order):
+                    outcome = link.outcomes[n]
+                    offset = None
+                    if outcome.fate == "timeout":
+                        offset = "write" if outcome.cycle == written else outcome.cycle - sent[key]
+                    result[key] = (outcome.fate, offset)
+                if seen is not None and result != seen:
+                    raise ValueError(f"fates depend on the timeline: {seen} against {result}")
+                seen = result
     return seen
 
 
-def plan_from(rng, geom, counts, answers, choose):
-    """A decoder plan whose expected fates come from the settled timeline. A window lost at a
-    time-out gets the specification's bound on its commit packet, which is exact for a window
-    alone in a one-type geometry."""
-    fates = settled_fates(geom, counts, answers)
+def plan_from(rng, geom, counts, answers, choose, lowered=None):
+    """A decoder plan whose expected fates come from the settled timeline, and those fates. A
+    window lost at a time-out gets the specification's bound on its commit packet, which is
+    exact for a window alone in a one-type geometry. The bound holds only while TIMEOUT is not
+    written, so a window lost at the write gets none."""
+    fates = settled_fates(geom, counts, answers, lowered)
     kinds = geom.decoded()
     extras = {}
     for key, answer in answers.items():
@@ -124,7 +144,7 @@ def plan_from(rng, geom, counts, answers, choose):
         for name in ("beats", "stall"):
             if name in answer:
                 extra[name] = answer[name]
-        if fate == "timeout":
+        if fate == "timeout" and offset != "write":
             other = [t for t in TYPES if t != key[0]][0]
             bound = commit_bound(geom.timeout, len(geom.tables[other]) if geom.rb[other] else 0, geom.rb[other],
                                  geom.w, geom.c)
@@ -133,7 +153,7 @@ def plan_from(rng, geom, counts, answers, choose):
             assert alone <= bound
         behaviour = answer["fate"] if answer["fate"] in ("cut", "rejected", "missing") else "normal"
         extras[key] = (behaviour, extra)
-    return DecoderPlan(rng, choose, lambda kind, index, window: extras[(kind, index)])
+    return DecoderPlan(rng, choose, lambda kind, index, window: extras[(kind, index)]), fates
 
 
 def hang_geometry(rb_z):
@@ -149,8 +169,8 @@ def cut_case(name, purpose, seed, geom, rounds, answer_for, gaps=None):
     rng = np.random.default_rng(seed)
     counts = window_counts(geom, rounds)
     answers = {(t, k): answer_for(t, k) for t in geom.decoded() for k in range(counts[t])}
-    plan = plan_from(rng, geom, counts, answers,
-                     lambda kind, index, window: (random_columns(rng, geom.z, 24), int(rng.integers(2))))
+    plan, _ = plan_from(rng, geom, counts, answers,
+                        lambda kind, index, window: (random_columns(rng, geom.z, 24), int(rng.integers(2))))
     case = Case(name, purpose, seed)
     case.segment(geom, rounds, plan, standard_host(geom), gaps=gaps or [ROUND_GAP] * len(rounds))
     return case.finish()
@@ -295,6 +315,121 @@ def case_long_rounds():
     return case.finish()
 
 
+def lowered_host(start, front, at_write):
+    """Host script that enables with TIMEOUT raised, writes it down about 1,300 cycles after the
+    first X window and reads the losses at once. CNT_LOST may move as late as the commit, so only
+    CNT_TIMEOUT and the flag are read there."""
+    in_flight = sum(1 << STATUS_BITS[f"{t.upper()}_IN_FLIGHT"] for t in start.decoded())
+    flight_mask = (1 << STATUS_BITS["X_IN_FLIGHT"]) | (1 << STATUS_BITS["Z_IN_FLIGHT"])
+    timeout_flag = 1 << ERROR_BITS["TIMEOUT"]
+    cmds = (wait_idle() + [["write", REG["IRQ_ENABLE"], IRQ_ALL]] + config_commands(start) + enable_commands()
+            + [["wait_syn", "x", 0], ["idle", LOWER_IDLE],
+               ["read", REG["CNT_TIMEOUT"], 0, MASK32],
+               ["read", REG["STATUS"], in_flight, flight_mask],
+               ["write", REG["TIMEOUT"], TIMEOUT_FLOOR],
+               ["idle", 2],
+               ["read", REG["CNT_TIMEOUT"], at_write, MASK32],
+               ["read", REG["ERROR"], timeout_flag, timeout_flag]])
+    return cmds + final_commands(front, IRQ_ALL)
+
+
+def lowered_case(name, purpose, seed, geom, rounds, answer_for):
+    rng = np.random.default_rng(seed)
+    start = replace(geom, timeout=TIMEOUT_RAISED)
+    counts = window_counts(geom, rounds)
+    answers = {(t, k): answer_for(t, k) for t in geom.decoded() for k in range(counts[t])}
+    plan, fates = plan_from(rng, start, counts, answers,
+                            lambda kind, index, window: (random_columns(rng, geom.z, 24), int(rng.integers(2))),
+                            lowered=(LOWER_IDLE, TIMEOUT_FLOOR))
+    at_write = sum(1 for fate, offset in fates.values() if offset == "write")
+    # one window of each type is in flight at the write
+    assert at_write == len(geom.decoded())
+    case = Case(name, purpose, seed)
+    case.segment(geom, rounds, plan, lambda front: lowered_host(start, front, at_write),
+                 gaps=[ROUND_GAP] * len(rounds))
+    return case.finish()
+
+
+def lowered_geometry(rng, rb_z):
+    geom = Geometry(w=2, c=1, rb={"x": 1, "z": rb_z}, z=16, timeout=TIMEOUT_FLOOR)
+    geom.tables = {t: random_table(rng, geom, geom.rb[t], 4) if geom.rb[t] else [] for t in TYPES}
+    return geom
+
+
+def case_lowered_two_windows():
+    seed = 2150
+    rng = np.random.default_rng(seed)
+    geom = lowered_geometry(rng, 1)
+    rounds = paced_rounds(rng, geom, 2, final=False)
+
+    def answer_for(t, k):
+        if t == "z":
+            # held by the decoder when it is reset, so never answered
+            return {"fate": "normal", "delay": 400}
+        return cut_first(t, k)
+
+    return lowered_case("timeout_lowered_two_windows", "TIMEOUT 5000 and RB_X = RB_Z = 1: the X window's "
+                        "correction stops after ten beats without tlast and the Z window gets none, and about "
+                        "1,300 cycles after the X packet TIMEOUT is written to 1200, so both windows are lost as "
+                        "TIMEOUT in the cycle the write takes effect and CNT_TIMEOUT counts two.", seed, geom,
+                        rounds, answer_for)
+
+
+def case_lowered_one_window():
+    seed = 2151
+    rng = np.random.default_rng(seed)
+    geom = lowered_geometry(rng, 0)
+    rounds = paced_rounds(rng, geom, 3, final=True)
+
+    def answer_for(t, k):
+        if k == 0:
+            return {"fate": "missing", "delay": 1}
+        return {"fate": "normal", "delay": int(rng.integers(20, 700))}
+
+    return lowered_case("timeout_lowered_one_window", "TIMEOUT 5000 and RB_Z = 0: the first window gets no "
+                        "correction, and about 1,300 cycles after its packet TIMEOUT is written to 1200, so it is "
+                        "lost as TIMEOUT in the cycle the write takes effect, and the two windows after it are "
+                        "applied under the new value.", seed, geom, rounds, answer_for)
+
+
+def case_lowered_in_drain():
+    seed = 2152
+    rng = np.random.default_rng(seed)
+    geom = Geometry(w=2, c=1, rb={"x": 1, "z": 1}, z=16, timeout=TIMEOUT_FLOOR)
+    geom.tables = {t: random_table(rng, geom, 1, 8) for t in TYPES}
+    start = replace(geom, timeout=TIMEOUT_RAISED)
+    rounds = paced_rounds(rng, geom, 6, final=True)
+    plan = DecoderPlan(rng, lambda kind, index, window: (random_columns(rng, geom.z, 24), 1))
+    draining = 1 << STATUS_BITS["DRAINING"]
+
+    def host(front):
+        # the flush packet's answer comes after the reset value of TIMEOUT has run out but
+        # inside the raised one, so it must still be drained without a flag
+        cmds = (wait_idle() + [["write", REG["IRQ_ENABLE"], IRQ_ALL]] + config_commands(start) + enable_commands()
+                + [["idle", DRAIN_IDLE],
+                   ["read", REG["STATUS"], draining, draining],
+                   ["read", REG["CNT_WINDOWS"], 0, MASK32],
+                   ["read_drained", 0],
+                   ["read", REG["ERROR"], 0, MASK32],
+                   ["write", REG["TIMEOUT"], TIMEOUT_FLOOR],
+                   ["idle", 4],
+                   ["read", REG["STATUS"], 0, draining]])
+        return cmds + final_commands(front, IRQ_ALL)
+
+    case = Case("timeout_lowered_in_drain", "TIMEOUT raised to 5000 right after the flush packet, so the flush "
+                "answer 2,200 cycles later is drained without a flag while windows wait with their rounds "
+                "admitted, and then written to 1200 about 2,400 cycles into the drain, which ends the drain in "
+                "that cycle and lets the windows go out and be applied.", seed)
+    case.segment(geom, rounds, plan, host, gaps=[ROUND_GAP] * len(rounds))
+    assert TIMEOUT_RESET < DRAIN_FLUSH_DELAY < DRAIN_IDLE - corrections.COR_BEATS
+    case.data["segments"][-1]["decoder"]["flush_delay"] = DRAIN_FLUSH_DELAY
+    return case.finish()
+
+
+def lowered_cases():
+    return [case_lowered_two_windows(), case_lowered_one_window(), case_lowered_in_drain()]
+
+
 def cut_cases():
     return [case_hang(0), case_hang(1), case_rest_drain(0), case_rest_drain(1), case_tlast_limit(),
-            case_ring_wrap_rb_zero(), case_long_rounds()]
+            case_ring_wrap_rb_zero(), case_long_rounds()] + lowered_cases()
