@@ -58,6 +58,13 @@ start exactly three cycles after the loss (``s + TIMEOUT + 4`` without a correct
 ``s + TIMEOUT + LEN + (W − C) · RB + 48`` of the other type. These cases keep ``m_commit``
 ready and ``TIMEOUT`` unwritten after the enable.
 
+The ``timeout_lowered`` cases write ``TIMEOUT`` down while windows are in flight. The model then
+takes ``TIMEOUT`` as it reads in each cycle, from the cycle the write's B response becomes valid,
+and a window already past the new limit is lost in that cycle. How long the host's write takes is
+the design's own, so these cases are laid out with two host delays on top of the latencies and
+gaps. The commit bound above does not hold across a write, so the loss is checked instead by a
+read of ``CNT_TIMEOUT`` two idle cycles after the write, where the specification fixes it.
+
 Register values in time
 -----------------------
 
