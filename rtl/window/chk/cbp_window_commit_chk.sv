@@ -66,7 +66,6 @@ module cbp_window_commit_chk
     logic                 lost;
     logic                 converged;
     logic [ELAPSED_W-1:0] elapsed;
-    logic                 timeout_moved;
   } entry_t;
 
   // Correction beat, one cycle behind the port
@@ -107,6 +106,9 @@ module cbp_window_commit_chk
   logic   [           1:0]              late;
   logic   [           1:0]              undecided;
   logic   [ TIMEOUT_W-1:0]              timeout_q;
+  logic                                 timeout_lowered;
+  logic   [           1:0]              lowered_q;
+  logic                                 lowered_recently;
   logic                                 store_end;
   logic                                 store_slot;
   logic   [  LENGTH_W-1:0]              length_now;
@@ -167,6 +169,10 @@ module cbp_window_commit_chk
         !(store_end && store_slot == 1'(slot));
   end
 
+  // TIMEOUT lowered in this cycle or one of the two before
+  assign timeout_lowered = (timeout < timeout_q);
+  assign lowered_recently = timeout_lowered || (|lowered_q);
+
   // Walk and ring update expected of an applied window
   assign updates_expected = (head_rounds > geom.c) ?
       8'(head_rounds - geom.c) * 8'(geom.rb[head_type]) : '0;
@@ -202,9 +208,6 @@ module cbp_window_commit_chk
       if (late[slot]) begin
         list_next[slot].lost = 1'b1;
       end
-      if (timeout != timeout_q) begin
-        list_next[slot].timeout_moved = 1'b1;
-      end
     end
     if (store_end) begin
       list_next[store_slot].complete = 1'b1;
@@ -222,8 +225,7 @@ module cbp_window_commit_chk
           complete: 1'b0,
           lost: 1'b0,
           converged: 1'b0,
-          elapsed: ELAPSED_W'(1),
-          timeout_moved: 1'b0
+          elapsed: ELAPSED_W'(1)
       };
     end
   end
@@ -240,6 +242,7 @@ module cbp_window_commit_chk
       cor_rejected_q <= 1'b0;
       cor_draining_q <= 1'b0;
       timeout_q <= '0;
+      lowered_q <= '0;
       open_q <= 1'b0;
       open_take_q <= 1'b0;
       open_slot_q <= 1'b0;
@@ -254,6 +257,7 @@ module cbp_window_commit_chk
       cor_rejected_q <= s_cor_tdata[COR_REJECTED];
       cor_draining_q <= flight_draining;
       timeout_q <= timeout;
+      lowered_q <= {lowered_q[0], timeout_lowered};
 
       if (cor_valid_q) begin
         open_q   <= !cor_last_q;
@@ -420,11 +424,13 @@ module cbp_window_commit_chk
   assert property (ev_lost == 2'(handoff && head.lost))
   else $error("lost event differs from the commit of a lost window");
 
-  // Every window is decided within TIMEOUT + 25 cycles of its last syndrome beat while TIMEOUT
-  // stays as it was at the push
+  // Every window is decided within TIMEOUT + 25 cycles of its last syndrome beat, by TIMEOUT as
+  // it reads in each cycle. A lowered TIMEOUT can leave windows past that limit, and they may
+  // stay undecided for two cycles after the one it is lowered in, because only the oldest waiting
+  // window times out in a cycle and a correction starting meanwhile is still taken.
   for (genvar slot = 0; slot < 2; slot++) begin : g_decided
     decided_in_time :
-    assert property (undecided[slot] && !list_q[slot].timeout_moved |->
+    assert property (undecided[slot] && !lowered_recently |->
         list_q[slot].elapsed <= ELAPSED_W'(timeout) + STORE_GRACE + 1'b1)
     else $error("window undecided past TIMEOUT + 25 cycles");
   end
@@ -455,8 +461,8 @@ module cbp_window_commit_chk
   no_walk_while_idle_antecedent :
   cover property (count_q == '0);
   decided_in_time_0_antecedent :
-  cover property (undecided[0] && !list_q[0].timeout_moved);
+  cover property (undecided[0] && !lowered_recently);
   decided_in_time_1_antecedent :
-  cover property (undecided[1] && !list_q[1].timeout_moved);
+  cover property (undecided[1] && !lowered_recently);
 
 endmodule
