@@ -58,6 +58,13 @@ start exactly three cycles after the loss (``s + TIMEOUT + 4`` without a correct
 ``s + TIMEOUT + LEN + (W − C) · RB + 48`` of the other type. These cases keep ``m_commit``
 ready and ``TIMEOUT`` unwritten after the enable.
 
+The ``timeout_lowered`` cases write ``TIMEOUT`` down while windows are in flight. The model then
+takes ``TIMEOUT`` as it reads in each cycle, from the cycle the write's B response becomes valid,
+and a window already past the new limit is lost in that cycle. How long the host's write takes is
+the design's own, so these cases are laid out with two host delays on top of the latencies and
+gaps. The commit bound above does not hold across a write, so the loss is checked instead by a
+read of ``CNT_TIMEOUT`` two idle cycles after the write, where the specification fixes it.
+
 Register values in time
 -----------------------
 
@@ -299,6 +306,12 @@ Cases
        the window's last beat, after a stall and after a first beat at exactly ``TIMEOUT``, is
        applied, and one cycle later the window is lost at a time-out, its commit three cycles
        after the loss, and the status beat is drained without a count
+   * - ``timeout_lowered_two_windows``
+     - the cut X and dropped Z windows lost together when ``TIMEOUT`` is written from 5000 to 1200
+   * - ``timeout_lowered_one_window``
+     - one unanswered window lost when ``TIMEOUT`` is written down, then two windows applied
+   * - ``timeout_lowered_in_drain``
+     - ``TIMEOUT`` raised, then lowered in the post-reset drain, which ends in the write's cycle
    * - ``ring_wrap_rb_zero``
      - ``RB_X = 1``, ``RB_Z = 0``, ``W = 2``, ``C = 1``, ``Z = 16``, 32 rounds in one experiment,
        all committed, then a disable, ``GEOMETRY`` with ``RB_Z = 1``, an enable and 12 more
