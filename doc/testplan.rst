@@ -340,6 +340,11 @@ Deadline
    * - restart denied by the deadline
      - ``cover_stop_cut_restart``
      - ``restart_at_cutoff``
+   * - a syndrome that needs decoding accepted in the cycle before a restart decision, with a
+       ``C_q`` (36, then -20) that would deny the restart if it counted: the restart is allowed
+       and the next iteration is denied
+     - ``cover_restart_after_convergence``, ``cover_stop_cut_iteration``
+     - ``queue_seen_next_restart``
    * - a one-beat packet accepted in ``d0 + 1`` behind a decode cut off before its opening
        pass, with BUDGET 64 and 73 for both: its correction leaves at age 74, which the bound
        checker allows because BUDGET is below 74

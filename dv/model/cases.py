@@ -211,6 +211,47 @@ def random_rows(item, table, settings, relay, rng):
     raise RuntimeError(f"no syndrome found for {want}")
 
 
+def decision_targets(items):
+    """Packet index and decision kind of every item that gives before_decision."""
+    targets = {}
+    index = 0
+    for item in items:
+        for _ in range(item.get("count", 1)):
+            if "before_decision" in item:
+                targets[index] = item["before_decision"]
+            index += 1
+    return targets
+
+
+def fit_decision_gaps(packets, targets, system):
+    """Moves the gap of every targeted packet until its last beat is accepted in the cycle before
+    the first decision of its kind (open, iter or restart) in the decode ahead. That decode is
+    placed without the packet, because a syndrome accepted in that cycle changes no decision up
+    to and including it."""
+    for k in sorted(targets):
+        if k == 0:
+            raise ValueError("before_decision needs a packet before it")
+        ahead = system().run(packets[:k])[k - 1]
+        if ahead.decode is None:
+            raise ValueError(f"packet {k - 1} is not decoded")
+        cycles = [ahead.d0 + offset for label, offset, _ in ahead.decode.decisions
+                  if label.startswith(targets[k])]
+        if not cycles:
+            raise ValueError(f"packet {k - 1} makes no {targets[k]} decision")
+        packets[k].gap = cycles[0] - 1 - (ahead.arrival + 1) - (packets[k].beats - 1)
+        if packets[k].gap < 0:
+            raise ValueError(f"packet {k} cannot end before the {targets[k]} decision")
+    outcomes = system().run(packets)
+    for k in sorted(targets):
+        ahead = outcomes[k - 1]
+        cycles = [ahead.d0 + offset for label, offset, _ in ahead.decode.decisions
+                  if label.startswith(targets[k])]
+        if not cycles or outcomes[k].arrival != cycles[0] - 1:
+            raise ValueError(f"packet {k} does not end in the cycle before the {targets[k]} "
+                             f"decision of packet {k - 1}")
+    return outcomes
+
+
 # host script
 
 def setup_script(host, settings, stored, slot_tables):
@@ -532,6 +573,9 @@ def write_case(folder, defn, build):
             return cm.System(bank_tables, BANK, settings, relay, export, windows,
                              stall, post_ready, prev_seq, export_exact=exact)
 
+        targets = decision_targets(batch["syndromes"])
+        if targets:
+            fit_decision_gaps(packets, targets, system)
         outcomes = system().run(packets)
         if stall_spec is not None:
             stall = stall_window(stall_spec, outcomes)

@@ -97,7 +97,7 @@ module cbp_iter_ctrl_chk
   assign iter_allowed = (own_room >= 19'(ITER_WORST))
       && (!queue_counts || queue_room >= 19'(ITER_WORST));
   assign restart_allowed = (own_room >= 19'(ITER_WORST))
-      && (!queue_needs || queue_room >= 19'(ITER_WORST));
+      && (!queue_counts || queue_room >= 19'(ITER_WORST));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
