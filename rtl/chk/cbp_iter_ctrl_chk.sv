@@ -15,6 +15,11 @@ module cbp_iter_ctrl_chk
 
   typedef logic signed [CYC_W:0] cycle_t;
 
+  // A room can be negative. The step lengths are signed constants so that every comparison with
+  // a room is signed, because one unsigned operand would make a negative room pass.
+  localparam logic signed [18:0] OPEN_ROOM = 19'(OPEN_WORST);
+  localparam logic signed [18:0] ITER_ROOM = 19'(ITER_WORST);
+
   cycle_t                    now_q;
   logic                      in_flight_q;
   logic                      decoding_q;
@@ -92,12 +97,9 @@ module cbp_iter_ctrl_chk
   assign queue_room = 19'(syn.job.settings.budget) - 19'(RESERVE)
       - 19'(syn.job.settings.queue_share)
       - 19'(syn.age);
-  assign open_allowed = (own_room >= 19'(OPEN_WORST))
-      && (!queue_counts || queue_room >= 19'(OPEN_WORST));
-  assign iter_allowed = (own_room >= 19'(ITER_WORST))
-      && (!queue_counts || queue_room >= 19'(ITER_WORST));
-  assign restart_allowed = (own_room >= 19'(ITER_WORST))
-      && (!queue_counts || queue_room >= 19'(ITER_WORST));
+  assign open_allowed = (own_room >= OPEN_ROOM) && (!queue_counts || queue_room >= OPEN_ROOM);
+  assign iter_allowed = (own_room >= ITER_ROOM) && (!queue_counts || queue_room >= ITER_ROOM);
+  assign restart_allowed = (own_room >= ITER_ROOM) && (!queue_counts || queue_room >= ITER_ROOM);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
