@@ -265,7 +265,10 @@ one, the beats of the next correction are drained as its rest, whatever their se
 the beat after that ``tlast`` is the first beat of a new correction.
 
 The timers and the post-reset drain compare with ``TIMEOUT`` as it reads in each cycle, so a write
-to it also applies to the windows already in flight and to a drain under way. While ``TIMEOUT`` is
+to it also applies to the windows already in flight and to a drain under way. A write that lowers
+``TIMEOUT`` below the age of waiting windows loses them one per cycle, oldest first, from the cycle
+the write takes effect. A write that puts a drain past its end ends it in the next cycle, so a
+correction whose first beat is accepted in the write's cycle is still drained. While ``TIMEOUT`` is
 not written and ``m_commit_tready`` is held high, the first beat of the commit packet of a window
 lost at a time-out is offered no later than cycle ``s + TIMEOUT + LEN + (W − C) · RB + 48``, where
 ``LEN`` and ``RB`` belong to the other type (both 0 when it is not decoded). When no older window is
@@ -627,6 +630,9 @@ Requests that meet
   none: the older window is lost as TIMEOUT.
 * The time-outs of both windows in flight in the same cycle, one without a correction and one whose
   correction has not ended: both are lost as TIMEOUT, and ``CNT_TIMEOUT`` counts two.
+* A correction's first beat for the younger of two waiting windows, accepted in the cycle after a
+  lowered ``TIMEOUT`` lost the older one: the correction is taken, and if its window is past the
+  new ``TIMEOUT + 24`` it is lost as TIMEOUT in the next cycle and the rest is drained.
 * A correction of the wrong length with REJECTED set: only ``ERROR.MALFORMED`` is set.
 * A round's first beat and a commit that frees ring rows in the same cycle: the rows count as
   free from the next cycle.
