@@ -9,13 +9,17 @@ s + TIMEOUT + 24.
 
 A first beat in cycle s + TIMEOUT + 1 is taken here as too late for its window, because the
 window is lost in that cycle. The specification's rule for a first beat meeting the time-out
-reads as the one for cycle s + TIMEOUT, and no case aims at the cycle after it. The post-reset
-drain is left out: the cases that use this start their windows after it.
+reads as the one for cycle s + TIMEOUT, and no case aims at the cycle after it.
 
 TIMEOUT can be written while windows are in flight. A write takes effect in the cycle its B
-response becomes valid, and from that cycle every limit above uses the new value, so a window
-already past the new limit is lost in that very cycle. Whether the loss lands there or one cycle
-later is not fixed by the ports we see, and the cases keep a few cycles away from that edge.
+response becomes valid, and from that cycle every limit above uses the new value. Waiting windows
+already past the new limit are lost one per cycle, oldest first, from the write's cycle. A first
+beat for a window held back that way, in the cycle after the older one was lost, is still taken,
+and its tlast limit is checked from the next cycle on.
+
+The post-reset drain is replayed only when the cycle of the flush packet's last beat is given. It
+takes every first beat up to the cycle whose age reaches TIMEOUT as it reads then, and a write
+that puts the drain past its end makes the write's own cycle the last one.
 """
 
 from dataclasses import dataclass, field
@@ -80,23 +84,33 @@ class Outcome:
 
 @dataclass
 class Link:
-    """Every window's outcome, the corrections drained and counted, and the flags they set."""
+    """Every window's outcome, the corrections drained and counted, and the flags they set.
+    flushed counts the corrections drained in the post-reset drain, which set no flag."""
 
     outcomes: list
     drained: int = 0
+    flushed: int = 0
     rest_beats: int = 0
     flags: set = field(default_factory=set)
 
 
-def settle(windows, beats, timeout):
+def drain_end(flush, timeout):
+    """The last cycle of the post-reset drain after a flush packet whose last beat was accepted
+    in cycle flush."""
+    if not isinstance(timeout, Timeout):
+        timeout = Timeout(timeout)
+    return timeout.first_past(flush, 0, flush + 1)
+
+
+def settle(windows, beats, timeout, flush=None):
     """Replays the beats against the windows, which are listed in the order they were sent.
-    timeout is a number or a Timeout with writes.
+    timeout is a number or a Timeout with writes, and flush the cycle of the flush packet's
+    last beat (None to leave the drain out).
 
     A window is in flight from the cycle after its last beat. Only the oldest window in flight
     that has no correction runs its first-beat timer, so a younger one whose limit has passed
-    is lost in the cycle it becomes the oldest (the cycle of such a loss is the earliest the
-    rules allow, and no case depends on it). A taken correction keeps its window's timer
-    running until its tlast.
+    is lost in the cycle it becomes the oldest, or in the cycle after the older one's time-out
+    when both wait. A taken correction keeps its window's timer running until its tlast.
     """
     if not isinstance(timeout, Timeout):
         timeout = Timeout(timeout)
@@ -105,6 +119,7 @@ def settle(windows, beats, timeout):
     state = "idle"
     store = None
     count = 0
+    drain_last = None if flush is None else drain_end(flush, timeout)
 
     def lose(index, cycle):
         outcomes[index].fate = "timeout"
@@ -115,6 +130,25 @@ def settle(windows, beats, timeout):
         return [k for k, w in enumerate(windows)
                 if w.last < cycle and outcomes[k].fate is None and outcomes[k].taken is None]
 
+    def first_limit():
+        """The oldest window without a correction, the cycle it times out and whether an older
+        window's time-out held the loss back to that cycle."""
+        open_ones = [k for k in range(len(windows)) if outcomes[k].fate is None and outcomes[k].taken is None]
+        if not open_ones:
+            return None, NEVER, False
+        oldest = open_ones[0]
+        since = windows[oldest].last + 1
+        for k in range(oldest):
+            if outcomes[k].taken is not None:
+                since = max(since, outcomes[k].taken)
+            elif outcomes[k].fate == "timeout":
+                since = max(since, outcomes[k].cycle + 1)
+            else:
+                since = max(since, outcomes[k].cycle)
+        limit = timeout.first_past(windows[oldest].last, 1, since)
+        own = timeout.first_past(windows[oldest].last, 1, windows[oldest].last + 1)
+        return oldest, limit, limit == since and own < since
+
     def expire(until, tlast_until=None):
         """Losses at a time-out up to and including cycle until, and those of taken corrections
         up to tlast_until."""
@@ -123,16 +157,12 @@ def settle(windows, beats, timeout):
         while True:
             candidates = []
             if store is not None and outcomes[store].fate is None:
-                limit = timeout.first_past(windows[store].last, TLAST_EXTRA + 1, outcomes[store].taken)
+                limit = timeout.first_past(windows[store].last, TLAST_EXTRA + 1, outcomes[store].taken + 1)
                 if limit <= tlast_until:
                     candidates.append((limit, "tlast", store))
-            open_ones = [k for k in range(len(windows)) if outcomes[k].fate is None and outcomes[k].taken is None]
-            if open_ones:
-                oldest = open_ones[0]
-                since = max([windows[oldest].last + 1]
-                            + [outcomes[k].cycle if outcomes[k].taken is None else outcomes[k].taken
-                               for k in range(oldest)])
-                candidates.append((timeout.first_past(windows[oldest].last, 1, since), "first", oldest))
+            oldest, limit, _ = first_limit()
+            if oldest is not None:
+                candidates.append((limit, "first", oldest))
             candidates = [c for c in candidates if c[1] == "tlast" or c[0] <= until]
             if not candidates:
                 return
@@ -162,8 +192,14 @@ def settle(windows, beats, timeout):
             continue
 
         # first beat of a correction
+        if drain_last is not None and beat.cycle <= drain_last:
+            link.flushed += 1
+            state = "idle" if beat.last else "drain"
+            continue
+        oldest, limit, held = first_limit()
         match = [k for k in waiting(beat.cycle)
-                 if windows[k].seq == beat.seq and beat.cycle <= windows[k].last + timeout.at(beat.cycle)]
+                 if windows[k].seq == beat.seq and (beat.cycle <= windows[k].last + timeout.at(beat.cycle)
+                                                    or (k == oldest and held and beat.cycle == limit))]
         if not match:
             link.drained += 1
             link.flags.add("UNMATCHED")

@@ -1,6 +1,6 @@
 """Time-outs and cut corrections, worked by hand from the Corrections section."""
 
-from .corrections import COR_BEATS, Beat, Sent, Timeout, commit_bound, correction, settle
+from .corrections import COR_BEATS, Beat, Sent, Timeout, commit_bound, correction, drain_end, settle
 
 T = 1200
 REJECTED = 1 << 19
@@ -160,3 +160,53 @@ def test_beats_of_a_stalled_correction():
     assert [b.cycle for b in beats[-2:]] == [33, 37] and beats[-1].last
     assert not any(b.last for b in correction(10, 5, beats=10, cut=True))
     assert beats[0] == Beat(10, 5, False, 0)
+
+
+def test_lowered_timeout_loses_waiting_windows_one_per_cycle():
+    windows = [Sent(1, 0), Sent(2, 13)]
+    link = settle(windows, [], Timeout(5000, [(1310, T)]))
+    assert fates(link) == ["timeout", "timeout"]
+    assert [o.cycle for o in link.outcomes] == [1310, 1311]
+    assert link.flags == {"TIMEOUT"} and link.drained == 0
+
+
+def test_younger_first_beat_after_the_older_loss_is_taken_then_cut():
+    # Z is past the new TIMEOUT + 24, so it is lost in the cycle after its first beat and the
+    # rest of its correction is drained without a count
+    windows = [Sent(1, 0), Sent(2, 13)]
+    link = settle(windows, correction(1311, 2), Timeout(5000, [(1310, T)]))
+    assert fates(link) == ["timeout", "timeout"]
+    assert link.outcomes[1].taken == 1311
+    assert [o.cycle for o in link.outcomes] == [1310, 1312]
+    assert link.rest_beats == COR_BEATS - 1 and link.drained == 0 and link.flags == {"TIMEOUT"}
+
+
+def test_younger_first_beat_inside_the_tlast_limit_runs_to_it():
+    # Z is 1,210 cycles old at the write, so its tlast limit is cycle 100 + T + 24
+    windows = [Sent(1, 0), Sent(2, 100)]
+    link = settle(windows, correction(1311, 2), Timeout(5000, [(1310, T)]))
+    assert [o.cycle for o in link.outcomes] == [1310, 100 + T + 25]
+    assert link.rest_beats == 1311 + COR_BEATS - (100 + T + 25) and link.drained == 0
+
+
+def test_younger_first_beat_two_cycles_after_the_write_is_unmatched():
+    windows = [Sent(1, 0), Sent(2, 13)]
+    link = settle(windows, correction(1312, 2), Timeout(5000, [(1310, T)]))
+    assert [o.cycle for o in link.outcomes] == [1310, 1311]
+    assert link.drained == 1 and link.flags == {"TIMEOUT", "UNMATCHED"}
+
+
+def test_drain_ends_at_timeout_as_it_reads():
+    assert drain_end(20, 2048) == 20 + 2048
+    # raised before the reset value runs out, then written below the drain's age
+    assert drain_end(20, Timeout(2048, [(60, 5000), (2600, T)])) == 2600
+    # written down while the drain is younger than the new value
+    assert drain_end(20, Timeout(5000, [(1000, T)])) == 20 + T
+
+
+def test_first_beat_in_the_write_cycle_is_drained_and_the_next_one_is_not():
+    timeout = Timeout(2048, [(60, 5000), (2600, T)])
+    link = settle([], correction(2600, 0) + correction(2600 + COR_BEATS, 0x8000), timeout, flush=20)
+    assert link.flushed == 1 and link.drained == 1 and link.flags == {"UNMATCHED"}
+    link = settle([], correction(2601, 0), timeout, flush=20)
+    assert link.flushed == 0 and link.drained == 1
