@@ -183,9 +183,11 @@ def write_case(case, folder):
         at = reset.get("at") if s > 0 else None
         if s > 0 and at is None:
             raise ValueError(f"segment {s} has no reset point")
+        flush_after = decoder.get("flush_after", [-1, 0])
         lines["segments"].append(" ".join(
             [str(reset.get("cycles", 1)), str(int(segment.get("complete", True))),
-             str(decoder.get("flush_delay", 40))] + point_fields(at)))
+             str(decoder.get("flush_delay", 40)), str(int(flush_after[0])), str(int(flush_after[1])),
+             str(int(bool(decoder.get("flush_extra", False))))] + point_fields(at)))
         access = reset.get("access")
         if access:
             write, read = access["write"], access["read"]
@@ -215,10 +217,12 @@ def write_case(case, folder):
                 if fate not in FATES:
                     raise ValueError(f"unknown fate {fate}")
                 columns = [word(c) for c in answer.get("columns", [0] * 24)]
+                after = answer.get("after", [-1, 0])
                 lines["responses"].append(" ".join(
                     [str(s), str(kind), str(k), fate, str(answer["delay"]),
                      str(int(answer.get("converged", 0))), str(answer.get("beats", 25)),
-                     str(int(bool(answer.get("extra", False)))), str(int(answer.get("stall", 0)))]
+                     str(int(bool(answer.get("extra", False)))), str(int(answer.get("stall", 0))),
+                     str(int(after[0])), str(int(after[1]))]
                     + columns))
 
     if case.get("kind") == "joined":

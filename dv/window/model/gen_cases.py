@@ -118,6 +118,8 @@ class DecoderPlan:
                  "fate": behaviour, "beats": extra.get("beats", 25), "extra": bool(extra.get("extra", False))}
         if extra.get("stall"):
             entry["stall"] = extra["stall"]
+        if extra.get("after"):
+            entry["after"] = list(extra["after"])
         if behaviour == "normal":
             fate = extra.get("expect", "applied")
         elif behaviour == "rejected":

@@ -112,6 +112,9 @@ module tb_window_decoder
     item.counted = -1;
     item.stall = 0;
     item.cut = 0;
+    item.after_segment = -1;
+    item.after_command = -1;
+    item.after_plus = 0;
     for (int b = 0; b < length; b++) begin
       if (b == length - 1) begin
         item.data.push_back(
@@ -126,6 +129,13 @@ module tb_window_decoder
     return item;
   endfunction
 
+  function automatic void tie(input tb_window_pkg::answer_item item, input int command,
+                              input int plus);
+    item.after_segment = tb_window_pkg::epoch();
+    item.after_command = command;
+    item.after_plus = plus;
+  endfunction
+
   // Answers, made after the edge at which the monitor has named the packet
   initial begin
     packet_t done;
@@ -133,6 +143,7 @@ module tb_window_decoder
     tb_window_pkg::word_t zero[tb_window_pkg::COR_COLS];
     tb_window_pkg::word_t flags;
     tb_window_pkg::response_item response;
+    tb_window_pkg::segment_item segment;
     tb_window_pkg::answer_item made;
     int unsigned seq;
     longint due;
@@ -151,20 +162,38 @@ module tb_window_decoder
             done.tuser_changed) begin
           flags = key == "flush" && done.beats == tb_window_pkg::SYN_BEATS && !done.tuser_changed ?
               CONVERGED : REJECTED;
-          answers.push_back(answer_of(
-                            $sformatf(
-                                "packet %04h", seq
-                            ),
-                            done.last_cycle + longint'(
-                                      tb_window_pkg::tc.segments[tb_window_pkg::epoch()].flush_delay
-                                      ),
-                            done.last_cycle,
-                            COR_BEATS,
-                            seq,
-                            done.user[SEQ_W],
-                            flags,
-                            zero
-                            ));
+          segment = tb_window_pkg::tc.segments[tb_window_pkg::epoch()];
+          due = done.last_cycle + longint'(segment.flush_delay);
+          made = answer_of(
+              $sformatf(
+                  "packet %04h", seq
+              ),
+              due,
+              done.last_cycle,
+              COR_BEATS,
+              seq,
+              done.user[SEQ_W],
+              flags,
+              zero
+          );
+          if (segment.flush_command >= 0) tie(made, segment.flush_command, segment.flush_plus);
+          answers.push_back(made);
+          if (segment.flush_extra) begin
+            made = answer_of(
+                $sformatf(
+                    "packet %04h extra", seq
+                ),
+                due,
+                done.last_cycle,
+                COR_BEATS,
+                seq + EXTRA_OFFSET,
+                done.user[SEQ_W],
+                '0,
+                zero
+            );
+            if (segment.flush_command >= 0) tie(made, segment.flush_command, segment.flush_plus);
+            answers.push_back(made);
+          end
           continue;
         end
 
@@ -216,21 +245,24 @@ module tb_window_decoder
             made.user = made.user[0:response.length-1];
           end
           made.stall = response.stall;
+          if (response.after_command >= 0) tie(made, response.after_command, response.after_plus);
           answers.push_back(made);
         end
         if (response.extra) begin
-          answers.push_back(answer_of(
-                            {
-                              key, " extra"
-                            },
-                            due,
-                            done.last_cycle,
-                            COR_BEATS,
-                            seq + EXTRA_OFFSET,
-                            done.user[SEQ_W],
-                            '0,
-                            zero
-                            ));
+          made = answer_of(
+              {
+                key, " extra"
+              },
+              due,
+              done.last_cycle,
+              COR_BEATS,
+              seq + EXTRA_OFFSET,
+              done.user[SEQ_W],
+              '0,
+              zero
+          );
+          if (response.after_command >= 0) tie(made, response.after_command, response.after_plus);
+          answers.push_back(made);
         end
       end
       tb_window_pkg::answers_waiting = answers.size() + int'(sending);
@@ -285,6 +317,17 @@ module tb_window_decoder
     return rst_n && !rst_n_sampled && tb_window_pkg::tc.segments[tb_window_pkg::epoch()].access;
   endfunction
 
+  // An answer tied to a host command waits for that command's first response, which the host
+  // notes at this falling edge when the response is sampled at the next rising edge
+  function automatic bit answer_due(input tb_window_pkg::answer_item item);
+    longint response;
+    if (item.after_command < 0) return tb_pkg::cycle >= item.due;
+    if (tb_window_pkg::host_segment != item.after_segment) return 0;
+    if (!tb_window_pkg::host_response.exists(item.after_command)) return 0;
+    response = tb_window_pkg::host_response[item.after_command];
+    return tb_pkg::cycle >= response + longint'(item.after_plus);
+  endfunction
+
   initial begin
     tb_window_pkg::answer_item item;
     tb_window_pkg::word_t zero[tb_window_pkg::COR_COLS];
@@ -295,7 +338,7 @@ module tb_window_decoder
     forever begin
       if (stray_due())
         send(answer_of("stray", tb_pkg::cycle, -1, COR_BEATS, STRAY_SEQ, 1'b0, '0, zero));
-      if (answers.size() > 0 && tb_pkg::cycle >= answers[0].due) begin
+      if (answers.size() > 0 && answer_due(answers[0])) begin
         item = answers.pop_front();
         send(item);
       end else begin

@@ -69,6 +69,17 @@ module tb_window_host
     @(negedge clk);
   endtask
 
+  // First response of the running command, noted at the falling edge before the rising edge
+  // that samples it, so that the decoder model can still offer a beat in that cycle
+  always @(negedge clk) begin
+    int command;
+    bit noted;
+    command = tb_window_pkg::host_command;
+    noted   = command < 0 || tb_window_pkg::host_response.exists(command);
+    if (rst_n && (s_axil_bvalid || s_axil_rvalid) && !noted)
+      tb_window_pkg::host_response[command] = tb_pkg::cycle;
+  end
+
   // Register port
   task automatic axil_write(input logic [AXIL_ADDR_W-1:0] addr, input logic [AXIL_DATA_W-1:0] data,
                             input logic [AXIL_DATA_W/8-1:0] strobes, output logic [1:0] resp,
@@ -226,10 +237,9 @@ module tb_window_host
     s_axil_rready  = 1'b0;
   endtask
 
-  task automatic write_checked(input logic [AXIL_ADDR_W-1:0] addr,
-                               input logic [AXIL_DATA_W-1:0] data,
-                               input logic [AXIL_DATA_W/8-1:0] strobes,
-                               input logic [1:0] expected, input int line);
+  task automatic write_checked(
+      input logic [AXIL_ADDR_W-1:0] addr, input logic [AXIL_DATA_W-1:0] data,
+      input logic [AXIL_DATA_W/8-1:0] strobes, input logic [1:0] expected, input int line);
     logic [1:0] resp;
     bit done;
     axil_write(addr, data, strobes, resp, done);
@@ -553,7 +563,8 @@ module tb_window_host
       end
       "write_strb": begin
         write_checked(AXIL_ADDR_W'(tb_pkg::hex_value(tokens[1])), AXIL_DATA_W'(tb_pkg::hex_value(
-                      tokens[2])), (AXIL_DATA_W / 8)'(tb_pkg::hex_value(tokens[3])), RESP_OKAY, line);
+                      tokens[2])), (AXIL_DATA_W / 8)'(tb_pkg::hex_value(tokens[3])), RESP_OKAY,
+                      line);
       end
       "write_err": begin
         write_checked(AXIL_ADDR_W'(tb_pkg::hex_value(tokens[1])), AXIL_DATA_W'(tb_pkg::hex_value(
@@ -666,7 +677,10 @@ module tb_window_host
         foreach (tb_window_pkg::tc.host[s][n]) begin
           if (cut()) break;
           tokens = tb_window_pkg::tc.host[s][n];
-          if (tb_window_pkg::host_segment != s) tb_window_pkg::host_started.delete();
+          if (tb_window_pkg::host_segment != s) begin
+            tb_window_pkg::host_started.delete();
+            tb_window_pkg::host_response.delete();
+          end
           tb_window_pkg::host_segment = s;
           tb_window_pkg::host_started[n] = tb_pkg::cycle;
           if (tokens[0] == "burst" ? !burst_fields(
@@ -679,7 +693,9 @@ module tb_window_host
                 "segment %0d command %0d: unknown command or wrong number of fields", s, n + 1));
             continue;
           end
+          tb_window_pkg::host_command = n;
           run_command(tokens, n + 1);
+          tb_window_pkg::host_command = -1;
         end
       end
       if (!cut()) tb_window_pkg::host_finished = s;

@@ -50,7 +50,8 @@ package tb_window_pkg;
     word_t beats[$];
   endclass
 
-  // The decoder model's answer to one window packet
+  // The decoder model's answer to one window packet. An answer tied to a host command (command
+  // at least 0) starts plus cycles after that command's first response instead of at its delay.
   class response_item;
     string fate;
     int delay;
@@ -58,6 +59,8 @@ package tb_window_pkg;
     int length;
     bit extra;
     int stall;
+    int after_command;
+    int after_plus;
     word_t cols[COR_COLS];
   endclass
 
@@ -71,6 +74,9 @@ package tb_window_pkg;
     int counted;
     int stall;
     bit cut;
+    int after_segment;
+    int after_command;
+    int after_plus;
     word_t data[$];
     logic [16:0] user[$];
   endclass
@@ -95,6 +101,9 @@ package tb_window_pkg;
     int cycles;
     bit complete;
     int flush_delay;
+    int flush_command;
+    int flush_plus;
+    bit flush_extra;
     string point;
     int arguments[3];
     bit access;
@@ -219,19 +228,23 @@ package tb_window_pkg;
       end
     endfunction
 
-    // <cycles> <complete> <flush_delay> <point> <arguments>
+    // <cycles> <complete> <flush_delay> <flush_command> <flush_plus> <flush_extra> <point>
+    // <arguments>
     function automatic void read_segments();
       tb_pkg::text_file text;
       segment_item item;
       int want;
       text = open("segments.txt");
       foreach (text.lines[n]) begin
-        if (!fields("segments.txt", n, text.lines[n].size(), 4, 1)) continue;
+        if (!fields("segments.txt", n, text.lines[n].size(), 7, 1)) continue;
         item = new();
         item.cycles = number(text.lines[n][0]);
         item.complete = number(text.lines[n][1]) != 0;
         item.flush_delay = number(text.lines[n][2]);
-        item.point = text.lines[n][3];
+        item.flush_command = number(text.lines[n][3]);
+        item.flush_plus = number(text.lines[n][4]);
+        item.flush_extra = number(text.lines[n][5]) != 0;
+        item.point = text.lines[n][6];
         case (item.point)
           "none", "host_done": want = 0;
           "after": want = 1;
@@ -244,8 +257,8 @@ package tb_window_pkg;
             want = 0;
           end
         endcase
-        if (!fields("segments.txt", n, text.lines[n].size(), 4 + want)) continue;
-        foreach (item.arguments[a]) item.arguments[a] = a < want ? number(text.lines[n][4+a]) : 0;
+        if (!fields("segments.txt", n, text.lines[n].size(), 7 + want)) continue;
+        foreach (item.arguments[a]) item.arguments[a] = a < want ? number(text.lines[n][7+a]) : 0;
         item.access = 0;
         segments.push_back(item);
       end
@@ -327,14 +340,14 @@ package tb_window_pkg;
       end
     endfunction
 
-    // <segment> <type> <index> <fate> <delay> <converged> <beats> <extra> <stall> <col0> ...
-    // <col23>
+    // <segment> <type> <index> <fate> <delay> <converged> <beats> <extra> <stall>
+    // <after_command> <after_plus> <col0> ... <col23>
     function automatic void read_responses();
       tb_pkg::text_file text;
       response_item item;
       text = open("responses.txt");
       foreach (text.lines[n]) begin
-        if (!fields("responses.txt", n, text.lines[n].size(), 9 + COR_COLS)) continue;
+        if (!fields("responses.txt", n, text.lines[n].size(), 11 + COR_COLS)) continue;
         item = new();
         item.fate = text.lines[n][3];
         item.delay = number(text.lines[n][4]);
@@ -342,14 +355,17 @@ package tb_window_pkg;
         item.length = number(text.lines[n][6]);
         item.extra = number(text.lines[n][7]) != 0;
         item.stall = number(text.lines[n][8]);
-        for (int c = 0; c < COR_COLS; c++) item.cols[c] = tb_pkg::hex_value(text.lines[n][9+c]);
-        if (item.length < 1 || item.delay < 1 || item.stall < 0) begin
+        item.after_command = number(text.lines[n][9]);
+        item.after_plus = number(text.lines[n][10]);
+        for (int c = 0; c < COR_COLS; c++) item.cols[c] = tb_pkg::hex_value(text.lines[n][11+c]);
+        if (item.length < 1 || item.delay < 1 || item.stall < 0 || item.after_plus < 0) begin
           tb_pkg::fail($sformatf(
-                       "responses.txt: line %0d has length %0d delay %0d stall %0d",
+                       "responses.txt: line %0d has length %0d delay %0d stall %0d plus %0d",
                        n + 1,
                        item.length,
                        item.delay,
-                       item.stall
+                       item.stall,
+                       item.after_plus
                        ));
           ok = 0;
         end
@@ -414,9 +430,13 @@ package tb_window_pkg;
   bit host_done = 0;
   int host_finished = -1;
 
-  // The segment whose host script runs and the cycle each of its commands started
+  // The segment whose host script runs, the cycle each of its commands started, the command
+  // running now (-1 between commands) and the cycle in which each command's first B or R
+  // response became valid
   int host_segment = -1;
   longint host_started[int];
+  int host_command = -1;
+  longint host_response[int];
 
   // Progress of the current segment. A segment starts with every reset, the power-on reset
   // included, so the segment number is the number of resets made since power-on.
