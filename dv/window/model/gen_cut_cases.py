@@ -34,7 +34,11 @@ LOWER_IDLE = 1290
 HOST_DELAYS = (5, 40)
 DRAIN_IDLE = 2400
 DRAIN_FLUSH_DELAY = 2200
+# latest loss after a TIMEOUT write, in cycles, that the read right after the write must count
+LOWERED_READ = 2
 IRQ_ALL = 0x3FF
+# sequence number of the extra correction behind the flush packet's answer
+EXTRA_SEQ = 0x8000
 
 
 def zero_answer(kind, index, window):
@@ -46,10 +50,10 @@ def window_counts(geom, rounds):
     return {t: len(front.windows[t]) for t in TYPES}
 
 
-def decoder_beats(order, sent, seqs, answers):
-    """The decoder model's beats: answers in packet order, each at its delay or after the one
-    before it. A cut answer resets the decoder after its last beat, which drops every packet it
-    holds by then."""
+def decoder_beats(order, sent, seqs, answers, written=None):
+    """The decoder model's beats: answers in packet order, each at its delay (or at its cycle
+    after the TIMEOUT write) or after the one before it. A cut answer resets the decoder after
+    its last beat, which drops every packet it holds by then."""
     beats = []
     free = 0
     reset_at = None
@@ -59,7 +63,8 @@ def decoder_beats(order, sent, seqs, answers):
             continue
         if reset_at is not None and sent[key] <= reset_at:
             continue
-        start = max(sent[key] + answer["delay"], free)
+        due = sent[key] + answer["delay"] if "after" not in answer else written + answer["after"][1]
+        start = max(due, free)
         status = REJECTED if answer["fate"] == "rejected" else 0
         cut = answer["fate"] == "cut"
         these = correction(start, seqs[key], answer.get("beats", corrections.COR_BEATS), answer.get("stall", 0),
@@ -84,7 +89,7 @@ def lay_out(geom, counts, answers, latency, type_gap, lowered=None):
         written = None if lowered is None else sent[("x", 0)] + lowered[0]
         timeout = Timeout(geom.timeout, [] if lowered is None else [(written, lowered[1])])
         link = settle([Sent(seqs[key], sent[key]) for key in order],
-                      decoder_beats(order, sent, seqs, answers), timeout)
+                      decoder_beats(order, sent, seqs, answers, written), timeout)
         decided = {key: link.outcomes[n].cycle for n, key in enumerate(order)}
 
         # commits leave in send order, and a type's next packet follows its commit
@@ -109,21 +114,25 @@ def lay_out(geom, counts, answers, latency, type_gap, lowered=None):
 
 
 def settled_fates(geom, counts, answers, lowered=None):
-    """Fate and loss offset of every window, the same under every latency and gap. A window
-    lost in the cycle a TIMEOUT write takes effect gets the offset "write"."""
+    """Fate and loss offset of every window, and the corrections drained and flags set, the same
+    under every latency and gap. A window in flight at a TIMEOUT write and lost at a time-out
+    from then on gets the offset ("write", cycles after the write)."""
     seen = None
     for latency in LATENCIES:
         for type_gap in TYPE_GAPS:
             for host_delay in HOST_DELAYS if lowered else (0,):
                 shifted = None if lowered is None else (lowered[0] + host_delay, lowered[1])
                 order, sent, link, written = lay_out(geom, counts, answers, latency, type_gap, shifted)
-                result = {}
+                fates = {}
                 for n, key in enumerate(order):
                     outcome = link.outcomes[n]
                     offset = None
                     if outcome.fate == "timeout":
-                        offset = "write" if outcome.cycle == written else outcome.cycle - sent[key]
-                    result[key] = (outcome.fate, offset)
+                        offset = outcome.cycle - sent[key]
+                        if written is not None and sent[key] < written <= outcome.cycle:
+                            offset = ("write", outcome.cycle - written)
+                    fates[key] = (outcome.fate, offset)
+                result = (fates, link.drained, sorted(link.flags))
                 if seen is not None and result != seen:
                     raise ValueError(f"fates depend on the timeline: {seen} against {result}")
                 seen = result
@@ -131,20 +140,21 @@ def settled_fates(geom, counts, answers, lowered=None):
 
 
 def plan_from(rng, geom, counts, answers, choose, lowered=None):
-    """A decoder plan whose expected fates come from the settled timeline, and those fates. A
-    window lost at a time-out gets the specification's bound on its commit packet, which is
-    exact for a window alone in a one-type geometry. The bound holds only while TIMEOUT is not
-    written, so a window lost at the write gets none."""
-    fates = settled_fates(geom, counts, answers, lowered)
+    """A decoder plan whose expected fates come from the settled timeline, with the settled
+    fates, the count of unmatched corrections and the flags. A window lost at a time-out gets
+    the specification's bound on its commit packet, which is exact for a window alone in a
+    one-type geometry. The bound holds only while TIMEOUT is not written, so a window lost after
+    the write gets none."""
+    fates, drained, flags = settled_fates(geom, counts, answers, lowered)
     kinds = geom.decoded()
     extras = {}
     for key, answer in answers.items():
         fate, offset = fates[key]
         extra = {"delay": answer["delay"], "expect": fate}
-        for name in ("beats", "stall"):
+        for name in ("beats", "stall", "after"):
             if name in answer:
                 extra[name] = answer[name]
-        if fate == "timeout" and offset != "write":
+        if fate == "timeout" and not isinstance(offset, tuple):
             other = [t for t in TYPES if t != key[0]][0]
             bound = commit_bound(geom.timeout, len(geom.tables[other]) if geom.rb[other] else 0, geom.rb[other],
                                  geom.w, geom.c)
@@ -153,7 +163,7 @@ def plan_from(rng, geom, counts, answers, choose, lowered=None):
             assert alone <= bound
         behaviour = answer["fate"] if answer["fate"] in ("cut", "rejected", "missing") else "normal"
         extras[key] = (behaviour, extra)
-    return DecoderPlan(rng, choose, lambda kind, index, window: extras[(kind, index)]), fates
+    return DecoderPlan(rng, choose, lambda kind, index, window: extras[(kind, index)]), (fates, drained, flags)
 
 
 def hang_geometry(rb_z):
@@ -315,39 +325,49 @@ def case_long_rounds():
     return case.finish()
 
 
-def lowered_host(start, front, at_write):
-    """Host script that enables with TIMEOUT raised, writes it down about 1,300 cycles after the
-    first X window and reads the losses at once. CNT_LOST may move as late as the commit, so only
-    CNT_TIMEOUT and the flag are read there."""
+def lowered_write(start):
+    """Host commands that enable with TIMEOUT raised and write it down about 1,300 cycles after
+    the first X window, the last of them being the write."""
     in_flight = sum(1 << STATUS_BITS[f"{t.upper()}_IN_FLIGHT"] for t in start.decoded())
     flight_mask = (1 << STATUS_BITS["X_IN_FLIGHT"]) | (1 << STATUS_BITS["Z_IN_FLIGHT"])
-    timeout_flag = 1 << ERROR_BITS["TIMEOUT"]
-    cmds = (wait_idle() + [["write", REG["IRQ_ENABLE"], IRQ_ALL]] + config_commands(start) + enable_commands()
+    return (wait_idle() + [["write", REG["IRQ_ENABLE"], IRQ_ALL]] + config_commands(start) + enable_commands()
             + [["wait_syn", "x", 0], ["idle", LOWER_IDLE],
                ["read", REG["CNT_TIMEOUT"], 0, MASK32],
                ["read", REG["STATUS"], in_flight, flight_mask],
-               ["write", REG["TIMEOUT"], TIMEOUT_FLOOR],
-               ["idle", 2],
-               ["read", REG["CNT_TIMEOUT"], at_write, MASK32],
-               ["read", REG["ERROR"], timeout_flag, timeout_flag]])
+               ["write", REG["TIMEOUT"], TIMEOUT_FLOOR]])
+
+
+def lowered_host(start, front, lost):
+    """The write, then a read of the losses as soon as the specification fixes them. CNT_LOST may
+    move as late as the commit, so only CNT_TIMEOUT and the flag are read there."""
+    timeout_flag = 1 << ERROR_BITS["TIMEOUT"]
+    cmds = lowered_write(start) + [["idle", 2],
+                                   ["read", REG["CNT_TIMEOUT"], lost, MASK32],
+                                   ["read", REG["ERROR"], timeout_flag, timeout_flag]]
     return cmds + final_commands(front, IRQ_ALL)
 
 
 def lowered_case(name, purpose, seed, geom, rounds, answer_for):
+    """answer_for(type, index, write) gives each window's answer, where write is the index of
+    the TIMEOUT write among the host commands."""
     rng = np.random.default_rng(seed)
     start = replace(geom, timeout=TIMEOUT_RAISED)
+    write = len(lowered_write(start)) - 1
     counts = window_counts(geom, rounds)
-    answers = {(t, k): answer_for(t, k) for t in geom.decoded() for k in range(counts[t])}
-    plan, fates = plan_from(rng, start, counts, answers,
-                            lambda kind, index, window: (random_columns(rng, geom.z, 24), int(rng.integers(2))),
-                            lowered=(LOWER_IDLE, TIMEOUT_FLOOR))
-    at_write = sum(1 for fate, offset in fates.values() if offset == "write")
+    answers = {(t, k): answer_for(t, k, write) for t in geom.decoded() for k in range(counts[t])}
+    plan, (fates, drained, flags) = plan_from(
+        rng, start, counts, answers,
+        lambda kind, index, window: (random_columns(rng, geom.z, 24), int(rng.integers(2))),
+        lowered=(LOWER_IDLE, TIMEOUT_FLOOR))
+    # the read after the write has its address taken three cycles after the write at the earliest
+    lost = sum(1 for fate, offset in fates.values() if isinstance(offset, tuple) and offset[1] <= LOWERED_READ)
     # one window of each type is in flight at the write
-    assert at_write == len(geom.decoded())
+    assert lost == len(geom.decoded())
+    assert drained == 0 and flags == ["TIMEOUT"]
     case = Case(name, purpose, seed)
-    case.segment(geom, rounds, plan, lambda front: lowered_host(start, front, at_write),
+    case.segment(geom, rounds, plan, lambda front: lowered_host(start, front, lost),
                  gaps=[ROUND_GAP] * len(rounds))
-    return case.finish()
+    return case.finish(), fates
 
 
 def lowered_geometry(rng, rb_z):
@@ -362,17 +382,18 @@ def case_lowered_two_windows():
     geom = lowered_geometry(rng, 1)
     rounds = paced_rounds(rng, geom, 2, final=False)
 
-    def answer_for(t, k):
+    def answer_for(t, k, write):
         if t == "z":
             # held by the decoder when it is reset, so never answered
             return {"fate": "normal", "delay": 400}
         return cut_first(t, k)
 
-    return lowered_case("timeout_lowered_two_windows", "TIMEOUT 5000 and RB_X = RB_Z = 1: the X window's "
+    case, _ = lowered_case("timeout_lowered_two_windows", "TIMEOUT 5000 and RB_X = RB_Z = 1: the X window's "
                         "correction stops after ten beats without tlast and the Z window gets none, and about "
                         "1,300 cycles after the X packet TIMEOUT is written to 1200, so both windows are lost as "
                         "TIMEOUT in the cycle the write takes effect and CNT_TIMEOUT counts two.", seed, geom,
                         rounds, answer_for)
+    return case
 
 
 def case_lowered_one_window():
@@ -381,15 +402,16 @@ def case_lowered_one_window():
     geom = lowered_geometry(rng, 0)
     rounds = paced_rounds(rng, geom, 3, final=True)
 
-    def answer_for(t, k):
+    def answer_for(t, k, write):
         if k == 0:
             return {"fate": "missing", "delay": 1}
         return {"fate": "normal", "delay": int(rng.integers(20, 700))}
 
-    return lowered_case("timeout_lowered_one_window", "TIMEOUT 5000 and RB_Z = 0: the first window gets no "
+    case, _ = lowered_case("timeout_lowered_one_window", "TIMEOUT 5000 and RB_Z = 0: the first window gets no "
                         "correction, and about 1,300 cycles after its packet TIMEOUT is written to 1200, so it is "
                         "lost as TIMEOUT in the cycle the write takes effect, and the two windows after it are "
                         "applied under the new value.", seed, geom, rounds, answer_for)
+    return case
 
 
 def case_lowered_in_drain():
@@ -426,8 +448,135 @@ def case_lowered_in_drain():
     return case.finish()
 
 
+def case_lowered_unanswered():
+    seed = 2153
+    rng = np.random.default_rng(seed)
+    geom = lowered_geometry(rng, 1)
+    rounds = paced_rounds(rng, geom, 2, final=False)
+
+    def answer_for(t, k, write):
+        return {"fate": "missing", "delay": 1}
+
+    case, fates = lowered_case("timeout_lowered_unanswered", "TIMEOUT 5000 and RB_X = RB_Z = 1: neither the X "
+                               "nor the Z window gets a correction, and about 1,300 cycles after the X packet "
+                               "TIMEOUT is written to 1200, so the X window is lost as TIMEOUT in the cycle the "
+                               "write takes effect and the Z window in the cycle after, with CNT_TIMEOUT at two "
+                               "and no SKIPPED.", seed, geom, rounds, answer_for)
+    assert fates == {("x", 0): ("timeout", ("write", 0)), ("z", 0): ("timeout", ("write", 1))}
+    return case
+
+
+def case_lowered_younger_taken():
+    seed = 2154
+    rng = np.random.default_rng(seed)
+    geom = lowered_geometry(rng, 1)
+    rounds = paced_rounds(rng, geom, 2, final=False)
+
+    def answer_for(t, k, write):
+        if t == "x":
+            return {"fate": "missing", "delay": 1}
+        return {"fate": "normal", "delay": 1, "after": [write, 1]}
+
+    case, fates = lowered_case("timeout_lowered_younger_taken", "TIMEOUT 5000 and RB_X = RB_Z = 1: the X window "
+                               "gets no correction, TIMEOUT is written to 1200 about 1,300 cycles after the X "
+                               "packet, and the Z window's correction has its first beat accepted in the cycle "
+                               "after the write takes effect, when the X window has just been lost. The "
+                               "correction is taken, the Z window is lost as TIMEOUT in the next cycle because "
+                               "it is past TIMEOUT + 24, and the rest is drained without UNMATCHED or a count in "
+                               "CNT_DRAINED.", seed, geom, rounds, answer_for)
+    assert fates == {("x", 0): ("timeout", ("write", 0)), ("z", 0): ("timeout", ("write", 2))}
+    return case
+
+
+def drain_flags(write_after, plus, extra):
+    """Corrections drained by the post-reset drain, corrections unmatched and the flags, when the
+    flush packet's answer starts plus cycles after a TIMEOUT write that ends the drain, with an
+    extra correction right behind it or not. The write comes from write_after cycles after the
+    flush packet on, and TIMEOUT was raised soon after the flush packet."""
+    seen = None
+    for flush in (15, 60):
+        for host_delay in (0, 400):
+            written = flush + write_after + host_delay
+            timeout = Timeout(TIMEOUT_RESET, [(flush + 100, TIMEOUT_RAISED), (written, TIMEOUT_FLOOR)])
+            beats = correction(written + plus, 0)
+            if extra:
+                beats += correction(written + plus + corrections.COR_BEATS, EXTRA_SEQ)
+            link = settle([], beats, timeout, flush=flush)
+            result = (link.flushed, link.drained, sorted(link.flags))
+            if seen is not None and result != seen:
+                raise ValueError(f"the drain depends on the timeline: {seen} against {result}")
+            seen = result
+    return seen
+
+
+def drain_write_case(name, purpose, seed, plus, extra):
+    """The flush packet's answer tied to a TIMEOUT write about 2,400 cycles into the drain, which
+    puts the drain past its end. The host reads ERROR and STATUS just after the write, and
+    CNT_DRAINED and ERROR again once the answers are through."""
+    rng = np.random.default_rng(seed)
+    geom = Geometry(w=2, c=1, rb={"x": 1, "z": 1}, z=16, timeout=TIMEOUT_FLOOR)
+    geom.tables = {t: random_table(rng, geom, 1, 8) for t in TYPES}
+    start = replace(geom, timeout=TIMEOUT_RAISED)
+    rounds = paced_rounds(rng, geom, 6, final=True)
+    plan = DecoderPlan(rng, lambda kind, index, window: (random_columns(rng, geom.z, 24), 1))
+    draining = 1 << STATUS_BITS["DRAINING"]
+    unmatched = 1 << ERROR_BITS["UNMATCHED"]
+    before = (wait_idle() + [["write", REG["IRQ_ENABLE"], IRQ_ALL]] + config_commands(start) + enable_commands()
+              + [["idle", DRAIN_IDLE],
+                 ["read", REG["STATUS"], draining, draining],
+                 ["read", REG["CNT_WINDOWS"], 0, MASK32],
+                 ["read_drained", 0],
+                 ["read", REG["ERROR"], 0, MASK32]])
+    write = len(before)
+    flushed, drained, flags = drain_flags(DRAIN_IDLE, plus, extra)
+    assert flushed + drained == 1 + extra
+    flag_first = 0 if flushed else unmatched
+    flag_after = unmatched if drained else 0
+
+    def host(front):
+        # every answer to the flush packet is stale, so read_drained counts it whether the drain
+        # took it or it was unmatched
+        cmds = before + [["write", REG["TIMEOUT"], TIMEOUT_FLOOR],
+                         ["idle", 4],
+                         ["read", REG["ERROR"], flag_first, MASK32],
+                         ["read", REG["STATUS"], 0, draining],
+                         ["idle", 2 * corrections.COR_BEATS + 10],
+                         ["read", REG["ERROR"], flag_after, MASK32],
+                         ["read_drained", 0]]
+        return cmds + final_commands(front, IRQ_ALL, flags)
+
+    case = Case(name, purpose, seed)
+    case.segment(geom, rounds, plan, host, gaps=[ROUND_GAP] * len(rounds))
+    decoder = case.data["segments"][-1]["decoder"]
+    decoder["flush_after"] = [write, plus]
+    if extra:
+        decoder["flush_extra"] = True
+    return case.finish(), (flushed, drained, flags)
+
+
+def case_drain_write_cycle():
+    case, link = drain_write_case(
+        "drain_write_cycle", "TIMEOUT raised to 5000 right after the flush packet and written to 1200 about "
+        "2,400 cycles into the drain, with the flush packet's answer starting in the cycle the write takes "
+        "effect: the answer is drained without a flag and counts in CNT_DRAINED, the extra correction right "
+        "behind it comes after the drain and sets UNMATCHED, and the windows then go out and are applied.",
+        2155, 0, True)
+    assert link == (1, 1, ["UNMATCHED"])
+    return case
+
+
+def case_drain_write_next_cycle():
+    case, link = drain_write_case(
+        "drain_write_next_cycle", "As drain_write_cycle, but the flush packet's answer starts in the cycle "
+        "after the write takes effect, when the drain is over: it matches no window, so it sets UNMATCHED "
+        "and counts in CNT_DRAINED, and the windows then go out and are applied.", 2156, 1, False)
+    assert link == (0, 1, ["UNMATCHED"])
+    return case
+
+
 def lowered_cases():
-    return [case_lowered_two_windows(), case_lowered_one_window(), case_lowered_in_drain()]
+    return [case_lowered_two_windows(), case_lowered_one_window(), case_lowered_in_drain(), case_lowered_unanswered(),
+            case_lowered_younger_taken(), case_drain_write_cycle(), case_drain_write_next_cycle()]
 
 
 def cut_cases():
