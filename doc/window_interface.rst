@@ -265,14 +265,15 @@ one, the beats of the next correction are drained as its rest, whatever their se
 the beat after that ``tlast`` is the first beat of a new correction.
 
 The timers and the post-reset drain compare with ``TIMEOUT`` as it reads in each cycle, so a write
-to it also applies to the windows already in flight and to a drain under way. A write that lowers
-``TIMEOUT`` below the age of waiting windows loses them one per cycle, oldest first, from the cycle
-the write takes effect. A write that puts a drain past its end ends it in the next cycle, so a
-correction whose first beat is accepted in the write's cycle is still drained. While ``TIMEOUT`` is
-not written and ``m_commit_tready`` is held high, the first beat of the commit packet of a window
-lost at a time-out is offered no later than cycle ``s + TIMEOUT + LEN + (W − C) · RB + 48``, where
-``LEN`` and ``RB`` belong to the other type (both 0 when it is not decoded). When no older window is
-in flight and no commit packet is being sent, the first beat is offered three cycles after the loss.
+to it also applies to the windows already in flight and to a drain under way. ``TIMEOUT`` reads the
+new value from the cycle after the write takes effect (see Registers). A write that lowers it below
+the age of waiting windows loses them one per cycle, oldest first, from that cycle. A write that
+puts a drain past its end makes that cycle the drain's last, so a correction whose first beat is
+accepted in it is still drained. While ``TIMEOUT`` is not written and ``m_commit_tready`` is held
+high, the first beat of the commit packet of a window lost at a time-out is offered no later than
+cycle ``s + TIMEOUT + LEN + (W − C) · RB + 48``, where ``LEN`` and ``RB`` belong to the other type
+(both 0 when it is not decoded). When no older window is in flight and no commit packet is being
+sent, the first beat is offered three cycles after the loss.
 
 The time-out and the post-reset drain rely on the decoder's deadline. Because ``s_cor_tready`` stays
 high, the decoder ends every correction within its ``BUDGET`` cycles of the packet's last beat.
