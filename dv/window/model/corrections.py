@@ -5,21 +5,19 @@ from cycles (a correction cut by a reset of the decoder alone, or a tlast right 
 we replay the Corrections section of the interface specification here, beat by beat. Cycles are
 the rising edges at which the front end accepts a beat, so a window whose last syndrome beat was
 accepted in cycle s takes a first beat up to cycle s + TIMEOUT and a tlast up to cycle
-s + TIMEOUT + 24.
-
-A first beat in cycle s + TIMEOUT + 1 is taken here as too late for its window, because the
-window is lost in that cycle. The specification's rule for a first beat meeting the time-out
-reads as the one for cycle s + TIMEOUT, and no case aims at the cycle after it.
+s + TIMEOUT + 24. A first beat in cycle s + TIMEOUT + 1 for a younger window loses this one as
+TIMEOUT, not as SKIPPED.
 
 TIMEOUT can be written while windows are in flight. A write takes effect in the cycle its B
-response becomes valid, and from that cycle every limit above uses the new value. Waiting windows
-already past the new limit are lost one per cycle, oldest first, from the write's cycle. A first
-beat for a window held back that way, in the cycle after the older one was lost, is still taken,
-and its tlast limit is checked from the next cycle on.
+response becomes valid, and like every register TIMEOUT still reads the old value in that cycle,
+so the limits above use the new value from the cycle after. Waiting windows already past the new
+limit are lost one per cycle, oldest first, from that cycle. A window held back that way is still
+in flight until its own loss, so it takes a first beat up to and including that cycle, and its
+tlast limit is checked from the next cycle on.
 
 The post-reset drain is replayed only when the cycle of the flush packet's last beat is given. It
-takes every first beat up to the cycle whose age reaches TIMEOUT as it reads then, and a write
-that puts the drain past its end makes the write's own cycle the last one.
+takes every first beat up to the cycle whose age reaches TIMEOUT as it reads then, so a write that
+puts the drain past its end makes the cycle after the write the last one.
 """
 
 from dataclasses import dataclass, field
@@ -37,10 +35,10 @@ NEVER = float("inf")
 
 class Timeout:
     """TIMEOUT as it reads in each cycle: the value at reset of the timeline and the writes to it,
-    each as (cycle the write takes effect, data)."""
+    each as (cycle the write takes effect, data). A write reads back from the cycle after."""
 
     def __init__(self, value, writes=()):
-        self.steps = [(-NEVER, stored(value))] + sorted((cycle, stored(data)) for cycle, data in writes)
+        self.steps = [(-NEVER, stored(value))] + sorted((cycle + 1, stored(data)) for cycle, data in writes)
 
     def at(self, cycle):
         return [value for start, value in self.steps if start <= cycle][-1]
@@ -172,8 +170,7 @@ def settle(windows, beats, timeout, flush=None):
                 state, store = "rest", None
 
     for beat in sorted(beats, key=lambda b: b.cycle):
-        # a tlast time-out in this cycle comes first, so the beat is part of the rest, while a
-        # first-beat time-out in this cycle gives way to a skip by this beat
+        # a tlast time-out in this cycle comes first, so the beat is part of the rest
         expire(beat.cycle - 1, beat.cycle)
         if state == "rest":
             link.rest_beats += 1
@@ -196,10 +193,12 @@ def settle(windows, beats, timeout, flush=None):
             link.flushed += 1
             state = "idle" if beat.last else "drain"
             continue
+
+        # a first-beat time-out in this cycle wins over a skip, except for a held window's own beat
         oldest, limit, held = first_limit()
-        match = [k for k in waiting(beat.cycle)
-                 if windows[k].seq == beat.seq and (beat.cycle <= windows[k].last + timeout.at(beat.cycle)
-                                                    or (k == oldest and held and beat.cycle == limit))]
+        if limit == beat.cycle and not (held and windows[oldest].seq == beat.seq):
+            lose(oldest, beat.cycle)
+        match = [k for k in waiting(beat.cycle) if windows[k].seq == beat.seq]
         if not match:
             link.drained += 1
             link.flags.add("UNMATCHED")

@@ -194,9 +194,10 @@ class SegmentView:
 
     # flush packet and drain
     def timeout_at(self, cycle):
+        # a write reads back from the cycle after its response
         value = TIMEOUT_RESET
         for w in self.timeout_writes:
-            if w["response"] <= cycle:
+            if w["response"] < cycle:
                 value = max(TIMEOUT_MIN, w["data"] & 0xFFFF)
         return value
 
@@ -208,7 +209,7 @@ class SegmentView:
             return
         last = self.flush["last"]
         # the drain ends in the first cycle whose age reaches TIMEOUT as it reads then
-        edges = sorted({last} | {w["response"] for w in self.timeout_writes if w["response"] > last})
+        edges = sorted({last} | {w["response"] + 1 for w in self.timeout_writes if w["response"] + 1 > last})
         edges.append(NEVER)
         for k in range(len(edges) - 1):
             candidate = max(edges[k], last + self.timeout_at(edges[k]))
@@ -471,8 +472,9 @@ class SegmentView:
             # can have lost it
             answers = [c for c in cor_starts if w["last"] < c["first"] <= commit["accept"]]
             own = [c for c in answers if c["seq"] == w["seq"]]
-            longest = max([self.timeout_at(w["last"])] + [self.timeout_at(t["response"]) for t in self.timeout_writes
-                                                          if w["last"] <= t["response"] <= commit["accept"]])
+            written = [self.timeout_at(t["response"] + 1) for t in self.timeout_writes
+                       if w["last"] <= t["response"] <= commit["accept"]]
+            longest = max([self.timeout_at(w["last"])] + written)
             early = [c for c in answers if c["first"] < w["last"] + longest + LAG]
             add("CNT_TIMEOUT", w["last"] + TIMEOUT_MIN - LAG, commit["accept"], sure=not own and not early)
 

@@ -92,10 +92,17 @@ def test_rest_then_skip_of_the_window_it_ate():
     assert link.outcomes[2].cycle == T + 225 and link.flags == {"TIMEOUT", "SKIPPED"}
 
 
-def test_skip_wins_over_a_time_out_in_the_same_cycle():
+def test_time_out_wins_over_a_skip_in_the_same_cycle():
     windows = [Sent(1, 0), Sent(2, 20)]
     link = settle(windows, correction(T + 1, 2), T)
-    assert fates(link) == ["skipped", "applied"]
+    assert fates(link) == ["timeout", "applied"]
+    assert link.outcomes[0].cycle == T + 1 and link.flags == {"TIMEOUT"}
+
+
+def test_own_first_beat_in_the_loss_cycle_is_unmatched():
+    link = settle([Sent(1, 0)], correction(T + 1, 1), T)
+    assert fates(link) == ["timeout"] and link.outcomes[0].cycle == T + 1
+    assert link.drained == 1 and link.flags == {"TIMEOUT", "UNMATCHED"}
 
 
 def test_malformed_wins_over_rejected():
@@ -110,13 +117,13 @@ def test_unmatched_correction_is_drained():
     assert fates(link) == ["applied"] and link.drained == 1
 
 
-def test_lowered_timeout_loses_both_windows_in_the_write_cycle():
+def test_lowered_timeout_loses_both_windows_in_the_cycle_after_the_write():
     # X taken without a tlast, Z without a correction, both older than 1,225 at the write
     windows = [Sent(1, 0), Sent(2, 13)]
     beats = correction(100, 1, beats=10, cut=True)
     link = settle(windows, beats, Timeout(5000, [(1310, T)]))
     assert fates(link) == ["timeout", "timeout"]
-    assert [o.cycle for o in link.outcomes] == [1310, 1310]
+    assert [o.cycle for o in link.outcomes] == [1311, 1311]
     assert link.flags == {"TIMEOUT"} and link.drained == 0
 
     unwritten = settle(windows, beats, 5000)
@@ -127,7 +134,7 @@ def test_lowered_timeout_above_the_age_waits_for_the_new_limit():
     link = settle([Sent(1, 0)], [], Timeout(5000, [(1000, T)]))
     assert fates(link) == ["timeout"] and link.outcomes[0].cycle == T + 1
     link = settle([Sent(1, 0)], [], Timeout(5000, [(1300, T)]))
-    assert link.outcomes[0].cycle == 1300
+    assert link.outcomes[0].cycle == 1301
 
 
 def test_lowered_timeout_cuts_a_correction_before_its_tlast():
@@ -144,7 +151,7 @@ def test_raised_timeout_keeps_a_window_in_flight():
 
 def test_timeout_write_below_the_floor_reads_as_the_floor():
     timeout = Timeout(5000, [(100, 500)])
-    assert timeout.at(99) == 5000 and timeout.at(100) == T
+    assert timeout.at(100) == 5000 and timeout.at(101) == T
     link = settle([Sent(1, 0)], [], timeout)
     assert link.outcomes[0].cycle == T + 1
 
@@ -166,7 +173,7 @@ def test_lowered_timeout_loses_waiting_windows_one_per_cycle():
     windows = [Sent(1, 0), Sent(2, 13)]
     link = settle(windows, [], Timeout(5000, [(1310, T)]))
     assert fates(link) == ["timeout", "timeout"]
-    assert [o.cycle for o in link.outcomes] == [1310, 1311]
+    assert [o.cycle for o in link.outcomes] == [1311, 1312]
     assert link.flags == {"TIMEOUT"} and link.drained == 0
 
 
@@ -174,39 +181,62 @@ def test_younger_first_beat_after_the_older_loss_is_taken_then_cut():
     # Z is past the new TIMEOUT + 24, so it is lost in the cycle after its first beat and the
     # rest of its correction is drained without a count
     windows = [Sent(1, 0), Sent(2, 13)]
-    link = settle(windows, correction(1311, 2), Timeout(5000, [(1310, T)]))
+    link = settle(windows, correction(1312, 2), Timeout(5000, [(1310, T)]))
     assert fates(link) == ["timeout", "timeout"]
-    assert link.outcomes[1].taken == 1311
-    assert [o.cycle for o in link.outcomes] == [1310, 1312]
+    assert link.outcomes[1].taken == 1312
+    assert [o.cycle for o in link.outcomes] == [1311, 1313]
     assert link.rest_beats == COR_BEATS - 1 and link.drained == 0 and link.flags == {"TIMEOUT"}
 
 
 def test_younger_first_beat_inside_the_tlast_limit_runs_to_it():
     # Z is 1,210 cycles old at the write, so its tlast limit is cycle 100 + T + 24
     windows = [Sent(1, 0), Sent(2, 100)]
-    link = settle(windows, correction(1311, 2), Timeout(5000, [(1310, T)]))
-    assert [o.cycle for o in link.outcomes] == [1310, 100 + T + 25]
-    assert link.rest_beats == 1311 + COR_BEATS - (100 + T + 25) and link.drained == 0
-
-
-def test_younger_first_beat_two_cycles_after_the_write_is_unmatched():
-    windows = [Sent(1, 0), Sent(2, 13)]
     link = settle(windows, correction(1312, 2), Timeout(5000, [(1310, T)]))
+    assert [o.cycle for o in link.outcomes] == [1311, 100 + T + 25]
+    assert link.rest_beats == 1312 + COR_BEATS - (100 + T + 25) and link.drained == 0
+
+
+def test_younger_first_beat_in_the_older_loss_cycle_is_taken_then_cut():
+    # Z is still in flight while X is lost, so its correction is taken and Z is lost next
+    windows = [Sent(1, 0), Sent(2, 13)]
+    link = settle(windows, correction(1311, 2), Timeout(5000, [(1310, T)]))
+    assert fates(link) == ["timeout", "timeout"]
+    assert link.outcomes[1].taken == 1311
+    assert [o.cycle for o in link.outcomes] == [1311, 1312]
+    assert link.rest_beats == COR_BEATS - 1 and link.flags == {"TIMEOUT"}
+
+
+def test_younger_first_beat_in_the_write_cycle_sees_the_old_value():
+    # TIMEOUT still reads 5000, so the Z correction skips X, and Z is cut at the new limit
+    windows = [Sent(1, 0), Sent(2, 13)]
+    link = settle(windows, correction(1310, 2), Timeout(5000, [(1310, T)]))
+    assert fates(link) == ["skipped", "timeout"]
     assert [o.cycle for o in link.outcomes] == [1310, 1311]
+    assert link.flags == {"SKIPPED", "TIMEOUT"}
+
+
+def test_younger_first_beat_three_cycles_after_the_write_is_unmatched():
+    windows = [Sent(1, 0), Sent(2, 13)]
+    link = settle(windows, correction(1313, 2), Timeout(5000, [(1310, T)]))
+    assert [o.cycle for o in link.outcomes] == [1311, 1312]
     assert link.drained == 1 and link.flags == {"TIMEOUT", "UNMATCHED"}
 
 
 def test_drain_ends_at_timeout_as_it_reads():
     assert drain_end(20, 2048) == 20 + 2048
     # raised before the reset value runs out, then written below the drain's age
-    assert drain_end(20, Timeout(2048, [(60, 5000), (2600, T)])) == 2600
+    assert drain_end(20, Timeout(2048, [(60, 5000), (2600, T)])) == 2601
     # written down while the drain is younger than the new value
     assert drain_end(20, Timeout(5000, [(1000, T)])) == 20 + T
+    # a raise in the drain's last cycle comes too late, one in the cycle before does not
+    assert drain_end(20, Timeout(2048, [(20 + 2048, 5000)])) == 20 + 2048
+    assert drain_end(20, Timeout(2048, [(20 + 2047, 5000)])) == 20 + 5000
 
 
-def test_first_beat_in_the_write_cycle_is_drained_and_the_next_one_is_not():
+def test_first_beat_in_the_drain_last_cycle_is_drained_and_the_next_one_is_not():
+    # written in 2600, so 2601 is the drain's last cycle
     timeout = Timeout(2048, [(60, 5000), (2600, T)])
-    link = settle([], correction(2600, 0) + correction(2600 + COR_BEATS, 0x8000), timeout, flush=20)
+    link = settle([], correction(2601, 0) + correction(2601 + COR_BEATS, 0x8000), timeout, flush=20)
     assert link.flushed == 1 and link.drained == 1 and link.flags == {"UNMATCHED"}
-    link = settle([], correction(2601, 0), timeout, flush=20)
-    assert link.flushed == 0 and link.drained == 1
+    link = settle([], correction(2602, 0), timeout, flush=20)
+    assert link.flushed == 0 and link.drained == 1 and link.flags == {"UNMATCHED"}
