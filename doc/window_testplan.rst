@@ -59,21 +59,23 @@ start exactly three cycles after the loss (``s + TIMEOUT + 4`` without a correct
 ready and ``TIMEOUT`` unwritten after the enable.
 
 The ``timeout_lowered`` cases write ``TIMEOUT`` down while windows are in flight. The model then
-takes ``TIMEOUT`` as it reads in each cycle, from the cycle the write's B response becomes valid.
-Waiting windows already past the new limit are lost one per cycle from that cycle, oldest first,
-and a window whose correction has started is lost in that cycle when it is past the new
-``TIMEOUT + 24``. How long the host's write takes is the design's own, so these cases are laid out
-with two host delays on top of the latencies and gaps. The commit bound above does not hold across
-a write, so the losses are checked instead by a read of ``CNT_TIMEOUT`` whose address is taken
-three cycles after the write, where the specification fixes them.
+takes ``TIMEOUT`` as it reads in each cycle, which is the new value from the cycle after the
+write's B response becomes valid. Waiting windows already past the new limit are lost one per
+cycle from that cycle, oldest first, and a window whose correction has started is lost in that
+cycle when it is past the new ``TIMEOUT + 24``. How long the host's write takes is the design's
+own, so these cases are laid out with two host delays on top of the latencies and gaps. The commit
+bound above does not hold across a write, so the losses are checked instead by a read of
+``CNT_TIMEOUT`` whose address is taken three cycles after the write, where the specification
+fixes them. In ``timeout_lowered_younger_taken`` the last loss comes a cycle later, and so does
+the read.
 
 Where a case needs a correction on an exact cycle of the write, the decoder model ties the
 correction's start to the host command that makes the write (``after`` and ``flush_after`` in
-``dv/window/case_format.rst``). ``timeout_lowered_younger_taken`` starts the Z correction in the
-cycle after the write, when the X window has just been lost, and ``drain_write_cycle`` and
-``drain_write_next_cycle`` start the flush packet's answer in the write's cycle and in the cycle
-after it. The model replays the post-reset drain for these with the same rule as the timers, so
-the write's cycle is the drain's last.
+``dv/window/case_format.rst``). ``timeout_lowered_younger_taken`` starts the Z correction two
+cycles after the write, in the cycle after the X window's loss, and ``drain_write_cycle`` and
+``drain_write_next_cycle`` start the flush packet's answer one and two cycles after the write. The
+model replays the post-reset drain for these with the same rule as the timers, so the cycle after
+the write is the drain's last.
 
 Register values in time
 -----------------------
@@ -321,18 +323,21 @@ Cases
    * - ``timeout_lowered_one_window``
      - one unanswered window lost when ``TIMEOUT`` is written down, then two windows applied
    * - ``timeout_lowered_in_drain``
-     - ``TIMEOUT`` raised, then lowered in the post-reset drain, which ends in the write's cycle
+     - ``TIMEOUT`` raised, then lowered in the post-reset drain, which ends in the cycle after the
+       write
    * - ``timeout_lowered_unanswered``
      - X and Z windows without a correction, ``TIMEOUT`` written from 5000 to 1200: X lost in the
-       write's cycle and Z in the next, ``CNT_TIMEOUT`` two and no SKIPPED
+       cycle after the write and Z in the next, ``CNT_TIMEOUT`` two and no SKIPPED
    * - ``timeout_lowered_younger_taken``
-     - as above, with the Z correction's first beat in the cycle after the write: taken, Z lost as
-       TIMEOUT in the next cycle and the rest drained without UNMATCHED or a ``CNT_DRAINED`` count
+     - as above, with the Z correction's first beat in the cycle after the X window's loss: taken,
+       Z lost as TIMEOUT in the next cycle and the rest drained without UNMATCHED or a
+       ``CNT_DRAINED`` count
    * - ``drain_write_cycle``
-     - the flush packet's answer starting in the cycle of a write that puts the drain past its end
-       is drained without a flag, and the extra correction right behind it sets UNMATCHED
+     - a write puts the drain past its end, and the flush packet's answer starting in the cycle
+       after it, the drain's last, is drained without a flag, while the extra correction right
+       behind it sets UNMATCHED
    * - ``drain_write_next_cycle``
-     - the same answer starting one cycle after the write is past the drain and sets UNMATCHED
+     - the same answer starting two cycles after the write is past the drain and sets UNMATCHED
    * - ``ring_wrap_rb_zero``
      - ``RB_X = 1``, ``RB_Z = 0``, ``W = 2``, ``C = 1``, ``Z = 16``, 32 rounds in one experiment,
        all committed, then a disable, ``GEOMETRY`` with ``RB_Z = 1``, an enable and 12 more

@@ -34,7 +34,8 @@ LOWER_IDLE = 1290
 HOST_DELAYS = (5, 40)
 DRAIN_IDLE = 2400
 DRAIN_FLUSH_DELAY = 2200
-# latest loss after a TIMEOUT write, in cycles, that the read right after the write must count
+# idle cycles between a TIMEOUT write and the read of its losses, so the read counts the
+# losses up to that many cycles after the write
 LOWERED_READ = 2
 IRQ_ALL = 0x3FF
 # sequence number of the extra correction behind the flush packet's answer
@@ -337,19 +338,20 @@ def lowered_write(start):
                ["write", REG["TIMEOUT"], TIMEOUT_FLOOR]])
 
 
-def lowered_host(start, front, lost):
+def lowered_host(start, front, lost, read_idle):
     """The write, then a read of the losses as soon as the specification fixes them. CNT_LOST may
     move as late as the commit, so only CNT_TIMEOUT and the flag are read there."""
     timeout_flag = 1 << ERROR_BITS["TIMEOUT"]
-    cmds = lowered_write(start) + [["idle", 2],
+    cmds = lowered_write(start) + [["idle", read_idle],
                                    ["read", REG["CNT_TIMEOUT"], lost, MASK32],
                                    ["read", REG["ERROR"], timeout_flag, timeout_flag]]
     return cmds + final_commands(front, IRQ_ALL)
 
 
-def lowered_case(name, purpose, seed, geom, rounds, answer_for):
+def lowered_case(name, purpose, seed, geom, rounds, answer_for, read_idle=LOWERED_READ):
     """answer_for(type, index, write) gives each window's answer, where write is the index of
-    the TIMEOUT write among the host commands."""
+    the TIMEOUT write among the host commands. The read of CNT_TIMEOUT follows the write after
+    read_idle idle cycles."""
     rng = np.random.default_rng(seed)
     start = replace(geom, timeout=TIMEOUT_RAISED)
     write = len(lowered_write(start)) - 1
@@ -359,13 +361,14 @@ def lowered_case(name, purpose, seed, geom, rounds, answer_for):
         rng, start, counts, answers,
         lambda kind, index, window: (random_columns(rng, geom.z, 24), int(rng.integers(2))),
         lowered=(LOWER_IDLE, TIMEOUT_FLOOR))
-    # the read after the write has its address taken three cycles after the write at the earliest
-    lost = sum(1 for fate, offset in fates.values() if isinstance(offset, tuple) and offset[1] <= LOWERED_READ)
+    # the read after the write has its address taken read_idle + 1 cycles after the write at the
+    # earliest, and a loss shows for a read taken in any later cycle
+    lost = sum(1 for fate, offset in fates.values() if isinstance(offset, tuple) and offset[1] <= read_idle)
     # one window of each type is in flight at the write
     assert lost == len(geom.decoded())
     assert drained == 0 and flags == ["TIMEOUT"]
     case = Case(name, purpose, seed)
-    case.segment(geom, rounds, plan, lambda front: lowered_host(start, front, lost),
+    case.segment(geom, rounds, plan, lambda front: lowered_host(start, front, lost, read_idle),
                  gaps=[ROUND_GAP] * len(rounds))
     return case.finish(), fates
 
@@ -459,10 +462,11 @@ def case_lowered_unanswered():
 
     case, fates = lowered_case("timeout_lowered_unanswered", "TIMEOUT 5000 and RB_X = RB_Z = 1: neither the X "
                                "nor the Z window gets a correction, and about 1,300 cycles after the X packet "
-                               "TIMEOUT is written to 1200, so the X window is lost as TIMEOUT in the cycle the "
-                               "write takes effect and the Z window in the cycle after, with CNT_TIMEOUT at two "
-                               "and no SKIPPED.", seed, geom, rounds, answer_for)
-    assert fates == {("x", 0): ("timeout", ("write", 0)), ("z", 0): ("timeout", ("write", 1))}
+                               "TIMEOUT is written to 1200, so the X window is lost as TIMEOUT in the cycle after "
+                               "the write takes effect and the Z window in the cycle after that. A read of "
+                               "CNT_TIMEOUT taken three cycles after the write gives two, and SKIPPED stays "
+                               "clear.", seed, geom, rounds, answer_for)
+    assert fates == {("x", 0): ("timeout", ("write", 1)), ("z", 0): ("timeout", ("write", 2))}
     return case
 
 
@@ -475,16 +479,18 @@ def case_lowered_younger_taken():
     def answer_for(t, k, write):
         if t == "x":
             return {"fate": "missing", "delay": 1}
-        return {"fate": "normal", "delay": 1, "after": [write, 1]}
+        return {"fate": "normal", "delay": 1, "after": [write, 2]}
 
+    # Z is lost three cycles after the write, so the read waits one cycle longer
     case, fates = lowered_case("timeout_lowered_younger_taken", "TIMEOUT 5000 and RB_X = RB_Z = 1: the X window "
                                "gets no correction, TIMEOUT is written to 1200 about 1,300 cycles after the X "
-                               "packet, and the Z window's correction has its first beat accepted in the cycle "
-                               "after the write takes effect, when the X window has just been lost. The "
-                               "correction is taken, the Z window is lost as TIMEOUT in the next cycle because "
-                               "it is past TIMEOUT + 24, and the rest is drained without UNMATCHED or a count in "
-                               "CNT_DRAINED.", seed, geom, rounds, answer_for)
-    assert fates == {("x", 0): ("timeout", ("write", 0)), ("z", 0): ("timeout", ("write", 2))}
+                               "packet, so the X window is lost as TIMEOUT in the cycle after the write takes "
+                               "effect, and the Z window's correction has its first beat accepted in the cycle "
+                               "after that loss. The correction is taken, the Z window is lost as TIMEOUT in the "
+                               "next cycle because it is past TIMEOUT + 24, and the rest is drained without "
+                               "UNMATCHED or a count in CNT_DRAINED. A read of CNT_TIMEOUT taken four cycles "
+                               "after the write gives two.", seed, geom, rounds, answer_for, read_idle=LOWERED_READ + 1)
+    assert fates == {("x", 0): ("timeout", ("write", 1)), ("z", 0): ("timeout", ("write", 3))}
     return case
 
 
@@ -557,19 +563,19 @@ def drain_write_case(name, purpose, seed, plus, extra):
 def case_drain_write_cycle():
     case, link = drain_write_case(
         "drain_write_cycle", "TIMEOUT raised to 5000 right after the flush packet and written to 1200 about "
-        "2,400 cycles into the drain, with the flush packet's answer starting in the cycle the write takes "
-        "effect: the answer is drained without a flag and counts in CNT_DRAINED, the extra correction right "
-        "behind it comes after the drain and sets UNMATCHED, and the windows then go out and are applied.",
-        2155, 0, True)
+        "2,400 cycles into the drain, which makes the cycle after the write takes effect the drain's last, with "
+        "the flush packet's answer starting in that cycle: the answer is drained without a flag and counts in "
+        "CNT_DRAINED, the extra correction right behind it comes after the drain and sets UNMATCHED, and the "
+        "windows then go out and are applied.", 2155, 1, True)
     assert link == (1, 1, ["UNMATCHED"])
     return case
 
 
 def case_drain_write_next_cycle():
     case, link = drain_write_case(
-        "drain_write_next_cycle", "As drain_write_cycle, but the flush packet's answer starts in the cycle "
-        "after the write takes effect, when the drain is over: it matches no window, so it sets UNMATCHED "
-        "and counts in CNT_DRAINED, and the windows then go out and are applied.", 2156, 1, False)
+        "drain_write_next_cycle", "As drain_write_cycle, but the flush packet's answer starts one cycle after "
+        "the drain's last, two cycles after the write takes effect: it matches no window, so it sets UNMATCHED "
+        "and counts in CNT_DRAINED, and the windows then go out and are applied.", 2156, 2, False)
     assert link == (0, 1, ["UNMATCHED"])
     return case
 
