@@ -11,9 +11,10 @@ TIMEOUT, not as SKIPPED.
 TIMEOUT can be written while windows are in flight. A write takes effect in the cycle its B
 response becomes valid, and like every register TIMEOUT still reads the old value in that cycle,
 so the limits above use the new value from the cycle after. Waiting windows already past the new
-limit are lost one per cycle, oldest first, from that cycle. A window held back that way is still
-in flight until its own loss, so it takes a first beat up to and including that cycle, and its
-tlast limit is checked from the next cycle on.
+limit are lost one per cycle, oldest first, from that cycle. A window held back that way takes a
+first beat up to the cycle before its own loss, which includes the cycle the older one is lost,
+and its tlast limit is checked from the next cycle on. A first beat in the cycle of its own loss
+matches no window.
 
 The post-reset drain is replayed only when the cycle of the flush packet's last beat is given. It
 takes every first beat up to the cycle whose age reaches TIMEOUT as it reads then, so a write that
@@ -83,10 +84,12 @@ class Outcome:
 @dataclass
 class Link:
     """Every window's outcome, the corrections drained and counted, and the flags they set.
-    flushed counts the corrections drained in the post-reset drain, which set no flag."""
+    unmatched holds the sequence number of each counted one, and flushed counts the corrections
+    drained in the post-reset drain, which set no flag."""
 
     outcomes: list
     drained: int = 0
+    unmatched: list = field(default_factory=list)
     flushed: int = 0
     rest_beats: int = 0
     flags: set = field(default_factory=set)
@@ -129,11 +132,10 @@ def settle(windows, beats, timeout, flush=None):
                 if w.last < cycle and outcomes[k].fate is None and outcomes[k].taken is None]
 
     def first_limit():
-        """The oldest window without a correction, the cycle it times out and whether an older
-        window's time-out held the loss back to that cycle."""
+        """The oldest window without a correction and the cycle it times out."""
         open_ones = [k for k in range(len(windows)) if outcomes[k].fate is None and outcomes[k].taken is None]
         if not open_ones:
-            return None, NEVER, False
+            return None, NEVER
         oldest = open_ones[0]
         since = windows[oldest].last + 1
         for k in range(oldest):
@@ -143,9 +145,7 @@ def settle(windows, beats, timeout, flush=None):
                 since = max(since, outcomes[k].cycle + 1)
             else:
                 since = max(since, outcomes[k].cycle)
-        limit = timeout.first_past(windows[oldest].last, 1, since)
-        own = timeout.first_past(windows[oldest].last, 1, windows[oldest].last + 1)
-        return oldest, limit, limit == since and own < since
+        return oldest, timeout.first_past(windows[oldest].last, 1, since)
 
     def expire(until, tlast_until=None):
         """Losses at a time-out up to and including cycle until, and those of taken corrections
@@ -158,7 +158,7 @@ def settle(windows, beats, timeout, flush=None):
                 limit = timeout.first_past(windows[store].last, TLAST_EXTRA + 1, outcomes[store].taken + 1)
                 if limit <= tlast_until:
                     candidates.append((limit, "tlast", store))
-            oldest, limit, _ = first_limit()
+            oldest, limit = first_limit()
             if oldest is not None:
                 candidates.append((limit, "first", oldest))
             candidates = [c for c in candidates if c[1] == "tlast" or c[0] <= until]
@@ -194,13 +194,14 @@ def settle(windows, beats, timeout, flush=None):
             state = "idle" if beat.last else "drain"
             continue
 
-        # a first-beat time-out in this cycle wins over a skip, except for a held window's own beat
-        oldest, limit, held = first_limit()
-        if limit == beat.cycle and not (held and windows[oldest].seq == beat.seq):
+        # a first-beat time-out in this cycle wins over the beat, even the window's own
+        oldest, limit = first_limit()
+        if limit == beat.cycle:
             lose(oldest, beat.cycle)
         match = [k for k in waiting(beat.cycle) if windows[k].seq == beat.seq]
         if not match:
             link.drained += 1
+            link.unmatched.append(beat.seq)
             link.flags.add("UNMATCHED")
             state = "idle" if beat.last else "drain"
             continue

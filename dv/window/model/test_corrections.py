@@ -177,33 +177,49 @@ def test_lowered_timeout_loses_waiting_windows_one_per_cycle():
     assert link.flags == {"TIMEOUT"} and link.drained == 0
 
 
-def test_younger_first_beat_after_the_older_loss_is_taken_then_cut():
+def test_younger_first_beat_in_the_older_loss_cycle_is_taken_then_cut():
     # Z is past the new TIMEOUT + 24, so it is lost in the cycle after its first beat and the
     # rest of its correction is drained without a count
     windows = [Sent(1, 0), Sent(2, 13)]
-    link = settle(windows, correction(1312, 2), Timeout(5000, [(1310, T)]))
+    link = settle(windows, correction(1311, 2), Timeout(5000, [(1310, T)]))
     assert fates(link) == ["timeout", "timeout"]
-    assert link.outcomes[1].taken == 1312
-    assert [o.cycle for o in link.outcomes] == [1311, 1313]
+    assert link.outcomes[1].taken == 1311
+    assert [o.cycle for o in link.outcomes] == [1311, 1312]
     assert link.rest_beats == COR_BEATS - 1 and link.drained == 0 and link.flags == {"TIMEOUT"}
 
 
 def test_younger_first_beat_inside_the_tlast_limit_runs_to_it():
     # Z is 1,210 cycles old at the write, so its tlast limit is cycle 100 + T + 24
     windows = [Sent(1, 0), Sent(2, 100)]
-    link = settle(windows, correction(1312, 2), Timeout(5000, [(1310, T)]))
-    assert [o.cycle for o in link.outcomes] == [1311, 100 + T + 25]
-    assert link.rest_beats == 1312 + COR_BEATS - (100 + T + 25) and link.drained == 0
-
-
-def test_younger_first_beat_in_the_older_loss_cycle_is_taken_then_cut():
-    # Z is still in flight while X is lost, so its correction is taken and Z is lost next
-    windows = [Sent(1, 0), Sent(2, 13)]
     link = settle(windows, correction(1311, 2), Timeout(5000, [(1310, T)]))
+    assert [o.cycle for o in link.outcomes] == [1311, 100 + T + 25]
+    assert link.rest_beats == 1311 + COR_BEATS - (100 + T + 25) and link.drained == 0
+
+
+def test_younger_first_beat_in_its_own_loss_cycle_is_unmatched():
+    # Z is held back to the cycle after the X loss and lost there, so the beat comes too late
+    windows = [Sent(1, 0), Sent(2, 13)]
+    link = settle(windows, correction(1312, 2), Timeout(5000, [(1310, T)]))
     assert fates(link) == ["timeout", "timeout"]
-    assert link.outcomes[1].taken == 1311
+    assert link.outcomes[1].taken is None
     assert [o.cycle for o in link.outcomes] == [1311, 1312]
-    assert link.rest_beats == COR_BEATS - 1 and link.flags == {"TIMEOUT"}
+    assert link.rest_beats == 0 and link.drained == 1 and link.unmatched == [2]
+    assert link.flags == {"TIMEOUT", "UNMATCHED"}
+
+    # the same holds for a Z window still inside its tlast limit
+    link = settle([Sent(1, 0), Sent(2, 100)], correction(1312, 2), Timeout(5000, [(1310, T)]))
+    assert [o.cycle for o in link.outcomes] == [1311, 1312] and link.unmatched == [2]
+
+
+def test_held_window_behind_two_losses_takes_a_beat_up_to_the_cycle_before_its_own():
+    # three windows past the new limit are lost in 1311, 1312 and 1313
+    windows = [Sent(1, 0), Sent(2, 13), Sent(3, 26)]
+    link = settle(windows, correction(1312, 3), Timeout(5000, [(1310, T)]))
+    assert fates(link) == ["timeout", "timeout", "timeout"]
+    assert link.outcomes[2].taken == 1312
+    assert [o.cycle for o in link.outcomes] == [1311, 1312, 1313] and link.drained == 0
+    link = settle(windows, correction(1313, 3), Timeout(5000, [(1310, T)]))
+    assert [o.cycle for o in link.outcomes] == [1311, 1312, 1313] and link.unmatched == [3]
 
 
 def test_younger_first_beat_in_the_write_cycle_sees_the_old_value():
@@ -219,7 +235,7 @@ def test_younger_first_beat_three_cycles_after_the_write_is_unmatched():
     windows = [Sent(1, 0), Sent(2, 13)]
     link = settle(windows, correction(1313, 2), Timeout(5000, [(1310, T)]))
     assert [o.cycle for o in link.outcomes] == [1311, 1312]
-    assert link.drained == 1 and link.flags == {"TIMEOUT", "UNMATCHED"}
+    assert link.drained == 1 and link.unmatched == [2] and link.flags == {"TIMEOUT", "UNMATCHED"}
 
 
 def test_drain_ends_at_timeout_as_it_reads():
