@@ -66,13 +66,13 @@ cycle when it is past the new ``TIMEOUT + 24``. How long the host's write takes 
 own, so these cases are laid out with two host delays on top of the latencies and gaps. The commit
 bound above does not hold across a write, so the losses are checked instead by a read of
 ``CNT_TIMEOUT`` whose address is taken three cycles after the write, where the specification
-fixes them. In ``timeout_lowered_younger_taken`` the last loss comes a cycle later, and so does
-the read.
+fixes them.
 
 Where a case needs a correction on an exact cycle of the write, the decoder model ties the
 correction's start to the host command that makes the write (``after`` and ``flush_after`` in
-``dv/window/case_format.rst``). ``timeout_lowered_younger_taken`` starts the Z correction two
-cycles after the write, in the cycle after the X window's loss, and ``drain_write_cycle`` and
+``dv/window/case_format.rst``). ``timeout_lowered_younger_taken`` starts the Z correction one
+cycle after the write, in the cycle of the X window's loss, and ``timeout_lowered_younger_late``
+starts it one cycle later, in the cycle of the Z window's own loss. ``drain_write_cycle`` and
 ``drain_write_next_cycle`` start the flush packet's answer one and two cycles after the write. The
 model replays the post-reset drain for these with the same rule as the timers, so the cycle after
 the write is the drain's last.
@@ -329,9 +329,12 @@ Cases
      - X and Z windows without a correction, ``TIMEOUT`` written from 5000 to 1200: X lost in the
        cycle after the write and Z in the next, ``CNT_TIMEOUT`` two and no SKIPPED
    * - ``timeout_lowered_younger_taken``
-     - as above, with the Z correction's first beat in the cycle after the X window's loss: taken,
+     - as above, with the Z correction's first beat in the cycle of the X window's loss: taken,
        Z lost as TIMEOUT in the next cycle and the rest drained without UNMATCHED or a
        ``CNT_DRAINED`` count
+   * - ``timeout_lowered_younger_late``
+     - the same correction one cycle later, in the cycle the Z window is lost: it matches no
+       window, so it is drained with UNMATCHED and counts in ``CNT_DRAINED``
    * - ``drain_write_cycle``
      - a write puts the drain past its end, and the flush packet's answer starting in the cycle
        after it, the drain's last, is drained without a flag, while the extra correction right

@@ -138,8 +138,8 @@ class DecoderPlan:
             raise ValueError(behaviour)
         entry["expected_fate"] = fate
         self.entries[kind].append(entry)
-        return Answer(columns, int(converged), fate, extra=entry["extra"], late=behaviour == "late",
-                      offer=extra.get("offer"))
+        late = behaviour == "late" or extra.get("unmatched", False)
+        return Answer(columns, int(converged), fate, extra=entry["extra"], late=late, offer=extra.get("offer"))
 
 
 def random_columns(rng, z, cols, density=0.05, junk=True):

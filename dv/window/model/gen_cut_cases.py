@@ -115,9 +115,10 @@ def lay_out(geom, counts, answers, latency, type_gap, lowered=None):
 
 
 def settled_fates(geom, counts, answers, lowered=None):
-    """Fate and loss offset of every window, and the corrections drained and flags set, the same
-    under every latency and gap. A window in flight at a TIMEOUT write and lost at a time-out
-    from then on gets the offset ("write", cycles after the write)."""
+    """Fate and loss offset of every window, the corrections drained and flags set, and the
+    windows whose own correction was drained as unmatched, the same under every latency and gap.
+    A window in flight at a TIMEOUT write and lost at a time-out from then on gets the offset
+    ("write", cycles after the write)."""
     seen = None
     for latency in LATENCIES:
         for type_gap in TYPE_GAPS:
@@ -133,7 +134,8 @@ def settled_fates(geom, counts, answers, lowered=None):
                         if written is not None and sent[key] < written <= outcome.cycle:
                             offset = ("write", outcome.cycle - written)
                     fates[key] = (outcome.fate, offset)
-                result = (fates, link.drained, sorted(link.flags))
+                unmatched = sorted(order[seq - 1] for seq in link.unmatched)
+                result = (fates, link.drained, sorted(link.flags), unmatched)
                 if seen is not None and result != seen:
                     raise ValueError(f"fates depend on the timeline: {seen} against {result}")
                 seen = result
@@ -142,16 +144,17 @@ def settled_fates(geom, counts, answers, lowered=None):
 
 def plan_from(rng, geom, counts, answers, choose, lowered=None):
     """A decoder plan whose expected fates come from the settled timeline, with the settled
-    fates, the count of unmatched corrections and the flags. A window lost at a time-out gets
+    fates, the count of unmatched corrections and the flags. A window whose correction comes
+    after its loss has it counted in CNT_DRAINED with UNMATCHED. A window lost at a time-out gets
     the specification's bound on its commit packet, which is exact for a window alone in a
     one-type geometry. The bound holds only while TIMEOUT is not written, so a window lost after
     the write gets none."""
-    fates, drained, flags = settled_fates(geom, counts, answers, lowered)
+    fates, drained, flags, unmatched = settled_fates(geom, counts, answers, lowered)
     kinds = geom.decoded()
     extras = {}
     for key, answer in answers.items():
         fate, offset = fates[key]
-        extra = {"delay": answer["delay"], "expect": fate}
+        extra = {"delay": answer["delay"], "expect": fate, "unmatched": key in unmatched}
         for name in ("beats", "stall", "after"):
             if name in answer:
                 extra[name] = answer[name]
@@ -338,20 +341,20 @@ def lowered_write(start):
                ["write", REG["TIMEOUT"], TIMEOUT_FLOOR]])
 
 
-def lowered_host(start, front, lost, read_idle):
+def lowered_host(start, front, lost):
     """The write, then a read of the losses as soon as the specification fixes them. CNT_LOST may
     move as late as the commit, so only CNT_TIMEOUT and the flag are read there."""
     timeout_flag = 1 << ERROR_BITS["TIMEOUT"]
-    cmds = lowered_write(start) + [["idle", read_idle],
+    cmds = lowered_write(start) + [["idle", LOWERED_READ],
                                    ["read", REG["CNT_TIMEOUT"], lost, MASK32],
                                    ["read", REG["ERROR"], timeout_flag, timeout_flag]]
     return cmds + final_commands(front, IRQ_ALL)
 
 
-def lowered_case(name, purpose, seed, geom, rounds, answer_for, read_idle=LOWERED_READ):
+def lowered_case(name, purpose, seed, geom, rounds, answer_for, unmatched=0):
     """answer_for(type, index, write) gives each window's answer, where write is the index of
-    the TIMEOUT write among the host commands. The read of CNT_TIMEOUT follows the write after
-    read_idle idle cycles."""
+    the TIMEOUT write among the host commands. unmatched is the number of corrections the model
+    must find drained as UNMATCHED."""
     rng = np.random.default_rng(seed)
     start = replace(geom, timeout=TIMEOUT_RAISED)
     write = len(lowered_write(start)) - 1
@@ -361,14 +364,14 @@ def lowered_case(name, purpose, seed, geom, rounds, answer_for, read_idle=LOWERE
         rng, start, counts, answers,
         lambda kind, index, window: (random_columns(rng, geom.z, 24), int(rng.integers(2))),
         lowered=(LOWER_IDLE, TIMEOUT_FLOOR))
-    # the read after the write has its address taken read_idle + 1 cycles after the write at the
-    # earliest, and a loss shows for a read taken in any later cycle
-    lost = sum(1 for fate, offset in fates.values() if isinstance(offset, tuple) and offset[1] <= read_idle)
+    # the read after the write has its address taken LOWERED_READ + 1 cycles after the write at
+    # the earliest, and a loss shows for a read taken in any later cycle
+    lost = sum(1 for fate, offset in fates.values() if isinstance(offset, tuple) and offset[1] <= LOWERED_READ)
     # one window of each type is in flight at the write
     assert lost == len(geom.decoded())
-    assert drained == 0 and flags == ["TIMEOUT"]
+    assert drained == unmatched and flags == sorted({"TIMEOUT"} | ({"UNMATCHED"} if unmatched else set()))
     case = Case(name, purpose, seed)
-    case.segment(geom, rounds, plan, lambda front: lowered_host(start, front, lost, read_idle),
+    case.segment(geom, rounds, plan, lambda front: lowered_host(start, front, lost),
                  gaps=[ROUND_GAP] * len(rounds))
     return case.finish(), fates
 
@@ -394,7 +397,7 @@ def case_lowered_two_windows():
     case, _ = lowered_case("timeout_lowered_two_windows", "TIMEOUT 5000 and RB_X = RB_Z = 1: the X window's "
                         "correction stops after ten beats without tlast and the Z window gets none, and about "
                         "1,300 cycles after the X packet TIMEOUT is written to 1200, so both windows are lost as "
-                        "TIMEOUT in the cycle the write takes effect and CNT_TIMEOUT counts two.", seed, geom,
+                        "TIMEOUT in the cycle after the write takes effect and CNT_TIMEOUT counts two.", seed, geom,
                         rounds, answer_for)
     return case
 
@@ -412,8 +415,8 @@ def case_lowered_one_window():
 
     case, _ = lowered_case("timeout_lowered_one_window", "TIMEOUT 5000 and RB_Z = 0: the first window gets no "
                         "correction, and about 1,300 cycles after its packet TIMEOUT is written to 1200, so it is "
-                        "lost as TIMEOUT in the cycle the write takes effect, and the two windows after it are "
-                        "applied under the new value.", seed, geom, rounds, answer_for)
+                        "lost as TIMEOUT in the cycle after the write takes effect, and the two windows after it "
+                        "are applied under the new value.", seed, geom, rounds, answer_for)
     return case
 
 
@@ -443,8 +446,9 @@ def case_lowered_in_drain():
 
     case = Case("timeout_lowered_in_drain", "TIMEOUT raised to 5000 right after the flush packet, so the flush "
                 "answer 2,200 cycles later is drained without a flag while windows wait with their rounds "
-                "admitted, and then written to 1200 about 2,400 cycles into the drain, which ends the drain in "
-                "that cycle and lets the windows go out and be applied.", seed)
+                "admitted, and then written to 1200 about 2,400 cycles into the drain, which makes the "
+                "cycle after the write takes effect the drain's last and lets the windows go out and be "
+                "applied.", seed)
     case.segment(geom, rounds, plan, host, gaps=[ROUND_GAP] * len(rounds))
     assert TIMEOUT_RESET < DRAIN_FLUSH_DELAY < DRAIN_IDLE - corrections.COR_BEATS
     case.data["segments"][-1]["decoder"]["flush_delay"] = DRAIN_FLUSH_DELAY
@@ -470,27 +474,44 @@ def case_lowered_unanswered():
     return case
 
 
+def younger_answer(plus):
+    """X gets no correction, and Z's first beat comes plus cycles after the TIMEOUT write."""
+    def answer_for(t, k, write):
+        if t == "x":
+            return {"fate": "missing", "delay": 1}
+        return {"fate": "normal", "delay": 1, "after": [write, plus]}
+    return answer_for
+
+
 def case_lowered_younger_taken():
     seed = 2154
     rng = np.random.default_rng(seed)
     geom = lowered_geometry(rng, 1)
     rounds = paced_rounds(rng, geom, 2, final=False)
-
-    def answer_for(t, k, write):
-        if t == "x":
-            return {"fate": "missing", "delay": 1}
-        return {"fate": "normal", "delay": 1, "after": [write, 2]}
-
-    # Z is lost three cycles after the write, so the read waits one cycle longer
     case, fates = lowered_case("timeout_lowered_younger_taken", "TIMEOUT 5000 and RB_X = RB_Z = 1: the X window "
                                "gets no correction, TIMEOUT is written to 1200 about 1,300 cycles after the X "
                                "packet, so the X window is lost as TIMEOUT in the cycle after the write takes "
-                               "effect, and the Z window's correction has its first beat accepted in the cycle "
-                               "after that loss. The correction is taken, the Z window is lost as TIMEOUT in the "
-                               "next cycle because it is past TIMEOUT + 24, and the rest is drained without "
-                               "UNMATCHED or a count in CNT_DRAINED. A read of CNT_TIMEOUT taken four cycles "
-                               "after the write gives two.", seed, geom, rounds, answer_for, read_idle=LOWERED_READ + 1)
-    assert fates == {("x", 0): ("timeout", ("write", 1)), ("z", 0): ("timeout", ("write", 3))}
+                               "effect, and the Z window's correction has its first beat accepted in that same "
+                               "cycle. The correction is taken, the Z window is lost as TIMEOUT in the next cycle "
+                               "because it is past TIMEOUT + 24, and the rest is drained without UNMATCHED or a "
+                               "count in CNT_DRAINED. A read of CNT_TIMEOUT taken three cycles after the write "
+                               "gives two.", seed, geom, rounds, younger_answer(1))
+    assert fates == {("x", 0): ("timeout", ("write", 1)), ("z", 0): ("timeout", ("write", 2))}
+    return case
+
+
+def case_lowered_younger_late():
+    seed = 2157
+    rng = np.random.default_rng(seed)
+    geom = lowered_geometry(rng, 1)
+    rounds = paced_rounds(rng, geom, 2, final=False)
+    case, fates = lowered_case("timeout_lowered_younger_late", "As timeout_lowered_younger_taken, but the Z "
+                               "correction's first beat is accepted one cycle later, two cycles after the write "
+                               "takes effect. The Z window is held back by the X loss and lost as TIMEOUT in that "
+                               "cycle, so the correction matches no window. It is drained, sets UNMATCHED and "
+                               "counts in CNT_DRAINED. A read of CNT_TIMEOUT taken three cycles after the write "
+                               "gives two.", seed, geom, rounds, younger_answer(2), unmatched=1)
+    assert fates == {("x", 0): ("timeout", ("write", 1)), ("z", 0): ("timeout", ("write", 2))}
     return case
 
 
@@ -582,7 +603,8 @@ def case_drain_write_next_cycle():
 
 def lowered_cases():
     return [case_lowered_two_windows(), case_lowered_one_window(), case_lowered_in_drain(), case_lowered_unanswered(),
-            case_lowered_younger_taken(), case_drain_write_cycle(), case_drain_write_next_cycle()]
+            case_lowered_younger_taken(), case_lowered_younger_late(), case_drain_write_cycle(),
+            case_drain_write_next_cycle()]
 
 
 def cut_cases():
