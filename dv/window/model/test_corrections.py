@@ -178,14 +178,32 @@ def test_lowered_timeout_loses_waiting_windows_one_per_cycle():
 
 
 def test_younger_first_beat_in_the_older_loss_cycle_is_taken_then_cut():
-    # Z is past the new TIMEOUT + 24, so it is lost in the cycle after its first beat and the
+    # Z is past the new TIMEOUT + 24, so it is lost two cycles after its first beat and the
     # rest of its correction is drained without a count
     windows = [Sent(1, 0), Sent(2, 13)]
     link = settle(windows, correction(1311, 2), Timeout(5000, [(1310, T)]))
     assert fates(link) == ["timeout", "timeout"]
     assert link.outcomes[1].taken == 1311
+    assert [o.cycle for o in link.outcomes] == [1311, 1313]
+    assert link.rest_beats == COR_BEATS - 2 and link.drained == 0 and link.flags == {"TIMEOUT"}
+
+
+def test_younger_taken_past_the_limit_drains_from_the_loss_cycle():
+    # a stall puts the second beat in the loss cycle, so every beat but the first is rest
+    windows = [Sent(1, 0), Sent(2, 13)]
+    beats = correction(1311, 2, beats=2, stall=1)
+    link = settle(windows, beats, Timeout(5000, [(1310, T)]))
+    assert [o.cycle for o in link.outcomes] == [1311, 1313]
+    assert link.rest_beats == 1 and link.drained == 0 and link.flags == {"TIMEOUT"}
+
+
+def test_younger_taken_at_the_tlast_limit_is_lost_in_the_next_cycle():
+    # Z is exactly TIMEOUT + 24 old at its first beat, so it is not yet past the limit and the
+    # usual loss in cycle s + TIMEOUT + 25 applies
+    windows = [Sent(1, 0), Sent(2, 1311 - T - 24)]
+    link = settle(windows, correction(1311, 2), Timeout(5000, [(1310, T)]))
     assert [o.cycle for o in link.outcomes] == [1311, 1312]
-    assert link.rest_beats == COR_BEATS - 1 and link.drained == 0 and link.flags == {"TIMEOUT"}
+    assert link.rest_beats == COR_BEATS - 1
 
 
 def test_younger_first_beat_inside_the_tlast_limit_runs_to_it():
@@ -212,12 +230,13 @@ def test_younger_first_beat_in_its_own_loss_cycle_is_unmatched():
 
 
 def test_held_window_behind_two_losses_takes_a_beat_up_to_the_cycle_before_its_own():
-    # three windows past the new limit are lost in 1311, 1312 and 1313
+    # three windows past the new limit are lost in 1311, 1312 and 1313, and the third one,
+    # taken in 1312, two cycles after its first beat
     windows = [Sent(1, 0), Sent(2, 13), Sent(3, 26)]
     link = settle(windows, correction(1312, 3), Timeout(5000, [(1310, T)]))
     assert fates(link) == ["timeout", "timeout", "timeout"]
     assert link.outcomes[2].taken == 1312
-    assert [o.cycle for o in link.outcomes] == [1311, 1312, 1313] and link.drained == 0
+    assert [o.cycle for o in link.outcomes] == [1311, 1312, 1314] and link.drained == 0
     link = settle(windows, correction(1313, 3), Timeout(5000, [(1310, T)]))
     assert [o.cycle for o in link.outcomes] == [1311, 1312, 1313] and link.unmatched == [3]
 
