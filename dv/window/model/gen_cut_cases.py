@@ -341,11 +341,12 @@ def lowered_write(start):
                ["write", REG["TIMEOUT"], TIMEOUT_FLOOR]])
 
 
-def lowered_host(start, front, lost):
-    """The write, then a read of the losses as soon as the specification fixes them. CNT_LOST may
-    move as late as the commit, so only CNT_TIMEOUT and the flag are read there."""
+def lowered_host(start, front, idle, lost):
+    """The write, then a read of the losses idle + 1 cycles after it, where the specification
+    fixes them. CNT_LOST may move as late as the commit, so only CNT_TIMEOUT and the flag are
+    read there."""
     timeout_flag = 1 << ERROR_BITS["TIMEOUT"]
-    cmds = lowered_write(start) + [["idle", LOWERED_READ],
+    cmds = lowered_write(start) + [["idle", idle],
                                    ["read", REG["CNT_TIMEOUT"], lost, MASK32],
                                    ["read", REG["ERROR"], timeout_flag, timeout_flag]]
     return cmds + final_commands(front, IRQ_ALL)
@@ -354,25 +355,33 @@ def lowered_host(start, front, lost):
 def lowered_case(name, purpose, seed, geom, rounds, answer_for, unmatched=0):
     """answer_for(type, index, write) gives each window's answer, where write is the index of
     the TIMEOUT write among the host commands. unmatched is the number of corrections the model
-    must find drained as UNMATCHED."""
+    must find drained as UNMATCHED. When a loss comes after the first read, the case is run again
+    after a reset with the read in the cycle after the last loss, so the two reads pin it."""
     rng = np.random.default_rng(seed)
     start = replace(geom, timeout=TIMEOUT_RAISED)
     write = len(lowered_write(start)) - 1
     counts = window_counts(geom, rounds)
     answers = {(t, k): answer_for(t, k, write) for t in geom.decoded() for k in range(counts[t])}
-    plan, (fates, drained, flags) = plan_from(
-        rng, start, counts, answers,
-        lambda kind, index, window: (random_columns(rng, geom.z, 24), int(rng.integers(2))),
-        lowered=(LOWER_IDLE, TIMEOUT_FLOOR))
-    # the read after the write has its address taken LOWERED_READ + 1 cycles after the write at
-    # the earliest, and a loss shows for a read taken in any later cycle
-    lost = sum(1 for fate, offset in fates.values() if isinstance(offset, tuple) and offset[1] <= LOWERED_READ)
-    # one window of each type is in flight at the write
-    assert lost == len(geom.decoded())
-    assert drained == unmatched and flags == sorted({"TIMEOUT"} | ({"UNMATCHED"} if unmatched else set()))
     case = Case(name, purpose, seed)
-    case.segment(geom, rounds, plan, lambda front: lowered_host(start, front, lost),
-                 gaps=[ROUND_GAP] * len(rounds))
+    idle = LOWERED_READ
+    while True:
+        plan, (fates, drained, flags) = plan_from(
+            rng, start, counts, answers,
+            lambda kind, index, window: (random_columns(rng, geom.z, 24), int(rng.integers(2))),
+            lowered=(LOWER_IDLE, TIMEOUT_FLOOR))
+        # the read after the write has its address taken idle + 1 cycles after the write at the
+        # earliest, and a loss shows for a read taken in any later cycle
+        losses = [offset[1] for fate, offset in fates.values() if isinstance(offset, tuple)]
+        # one window of each type is in flight at the write
+        assert len(losses) == len(geom.decoded())
+        assert drained == unmatched and flags == sorted({"TIMEOUT"} | ({"UNMATCHED"} if unmatched else set()))
+        lost = sum(1 for cycle in losses if cycle <= idle)
+        reset = {"cycles": 4, "at": "host_done", "access": None} if case.data["segments"] else None
+        case.segment(geom, rounds, plan, lambda front: lowered_host(start, front, idle, lost), reset=reset,
+                     gaps=[ROUND_GAP] * len(rounds))
+        if lost == len(losses):
+            break
+        idle = max(losses)
     return case.finish(), fates
 
 
@@ -492,11 +501,12 @@ def case_lowered_younger_taken():
                                "gets no correction, TIMEOUT is written to 1200 about 1,300 cycles after the X "
                                "packet, so the X window is lost as TIMEOUT in the cycle after the write takes "
                                "effect, and the Z window's correction has its first beat accepted in that same "
-                               "cycle. The correction is taken, the Z window is lost as TIMEOUT in the next cycle "
-                               "because it is past TIMEOUT + 24, and the rest is drained without UNMATCHED or a "
-                               "count in CNT_DRAINED. A read of CNT_TIMEOUT taken three cycles after the write "
-                               "gives two.", seed, geom, rounds, younger_answer(1))
-    assert fates == {("x", 0): ("timeout", ("write", 1)), ("z", 0): ("timeout", ("write", 2))}
+                               "cycle. The correction is taken, the Z window is lost as TIMEOUT two cycles after "
+                               "that beat because it is past TIMEOUT + 24, and the rest is drained without "
+                               "UNMATCHED or a count in CNT_DRAINED. A read of CNT_TIMEOUT taken three cycles after "
+                               "the write gives one, and after a reset the same traffic with the read a cycle "
+                               "later gives two.", seed, geom, rounds, younger_answer(1))
+    assert fates == {("x", 0): ("timeout", ("write", 1)), ("z", 0): ("timeout", ("write", 3))}
     return case
 
 
