@@ -330,8 +330,9 @@ Cases
        cycle after the write and Z in the next, ``CNT_TIMEOUT`` two and no SKIPPED
    * - ``timeout_lowered_younger_taken``
      - as above, with the Z correction's first beat in the cycle of the X window's loss: taken,
-       Z lost as TIMEOUT in the next cycle and the rest drained without UNMATCHED or a
-       ``CNT_DRAINED`` count
+       Z lost as TIMEOUT two cycles after that beat and the rest drained without UNMATCHED or a
+       ``CNT_DRAINED`` count. The run is repeated after a reset so that ``CNT_TIMEOUT`` is read
+       once three cycles after the write (1) and once four cycles after it (2)
    * - ``timeout_lowered_younger_late``
      - the same correction one cycle later, in the cycle the Z window is lost: it matches no
        window, so it is drained with UNMATCHED and counts in ``CNT_DRAINED``
