@@ -222,7 +222,7 @@ def write_case(case, folder):
                     [str(s), str(kind), str(k), fate, str(answer["delay"]),
                      str(int(answer.get("converged", 0))), str(answer.get("beats", 25)),
                      str(int(bool(answer.get("extra", False)))), str(int(answer.get("stall", 0))),
-                     str(int(after[0])), str(int(after[1]))]
+                     str(int(after[0])), str(int(after[1])), str(int(answer.get("age", -1)))]
                     + columns))
 
     if case.get("kind") == "joined":

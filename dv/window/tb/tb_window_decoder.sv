@@ -115,6 +115,7 @@ module tb_window_decoder
     item.after_segment = -1;
     item.after_command = -1;
     item.after_plus = 0;
+    item.age = -1;
     for (int b = 0; b < length; b++) begin
       if (b == length - 1) begin
         item.data.push_back(
@@ -245,6 +246,7 @@ module tb_window_decoder
             made.user = made.user[0:response.length-1];
           end
           made.stall = response.stall;
+          made.age   = response.age;
           if (response.after_command >= 0) tie(made, response.after_command, response.after_plus);
           answers.push_back(made);
         end
@@ -289,6 +291,16 @@ module tb_window_decoder
       tb_window_pkg::answer_offer = item.name;
       tb_window_pkg::answer_beat_offer = b;
       do @(posedge clk); while (!s_cor_tready);
+
+      // A tied answer whose first beat misses its age would test another placement
+      if (b == 0 && item.age >= 0 && rst_n) begin
+        tb_pkg::check(tb_pkg::cycle - item.ended == longint'(item.age), $sformatf(
+                      "%s: first beat accepted %0d cycles after its packet, the case needs %0d",
+                      item.name,
+                      tb_pkg::cycle - item.ended,
+                      item.age
+                      ));
+      end
 
       // Corrections of packets older than the segment's first window are stale
       if (rst_n && item.counted != tb_window_pkg::epoch()) begin

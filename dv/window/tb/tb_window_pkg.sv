@@ -52,6 +52,8 @@ package tb_window_pkg;
 
   // The decoder model's answer to one window packet. An answer tied to a host command (command
   // at least 0) starts plus cycles after that command's first response instead of at its delay.
+  // An age of at least 0 is the cycle, counted from the packet's last beat, in which its first
+  // beat must be accepted.
   class response_item;
     string fate;
     int delay;
@@ -61,6 +63,7 @@ package tb_window_pkg;
     int stall;
     int after_command;
     int after_plus;
+    int age;
     word_t cols[COR_COLS];
   endclass
 
@@ -77,6 +80,7 @@ package tb_window_pkg;
     int after_segment;
     int after_command;
     int after_plus;
+    int age;
     word_t data[$];
     logic [16:0] user[$];
   endclass
@@ -341,13 +345,13 @@ package tb_window_pkg;
     endfunction
 
     // <segment> <type> <index> <fate> <delay> <converged> <beats> <extra> <stall>
-    // <after_command> <after_plus> <col0> ... <col23>
+    // <after_command> <after_plus> <age> <col0> ... <col23>
     function automatic void read_responses();
       tb_pkg::text_file text;
       response_item item;
       text = open("responses.txt");
       foreach (text.lines[n]) begin
-        if (!fields("responses.txt", n, text.lines[n].size(), 11 + COR_COLS)) continue;
+        if (!fields("responses.txt", n, text.lines[n].size(), 12 + COR_COLS)) continue;
         item = new();
         item.fate = text.lines[n][3];
         item.delay = number(text.lines[n][4]);
@@ -357,7 +361,8 @@ package tb_window_pkg;
         item.stall = number(text.lines[n][8]);
         item.after_command = number(text.lines[n][9]);
         item.after_plus = number(text.lines[n][10]);
-        for (int c = 0; c < COR_COLS; c++) item.cols[c] = tb_pkg::hex_value(text.lines[n][11+c]);
+        item.age = number(text.lines[n][11]);
+        for (int c = 0; c < COR_COLS; c++) item.cols[c] = tb_pkg::hex_value(text.lines[n][12+c]);
         if (item.length < 1 || item.delay < 1 || item.stall < 0 || item.after_plus < 0) begin
           tb_pkg::fail($sformatf(
                        "responses.txt: line %0d has length %0d delay %0d stall %0d plus %0d",
