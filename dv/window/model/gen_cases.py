@@ -120,6 +120,8 @@ class DecoderPlan:
             entry["stall"] = extra["stall"]
         if extra.get("after"):
             entry["after"] = list(extra["after"])
+        if "age" in extra:
+            entry["age"] = extra["age"]
         if behaviour == "normal":
             fate = extra.get("expect", "applied")
         elif behaviour == "rejected":

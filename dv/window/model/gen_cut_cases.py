@@ -38,6 +38,12 @@ DRAIN_FLUSH_DELAY = 2200
 # losses up to that many cycles after the write
 LOWERED_READ = 2
 IRQ_ALL = 0x3FF
+# A write tied to the first Z window takes effect TIED_WRITE cycles after its last beat.
+# TIED_WRITE_LAG is what wait_syn, the write command and the register port add to the idle count,
+# read off the port trace. The Z answer carries the age its first beat must have, so the
+# testbench fails the case if this lag ever changes.
+TIED_WRITE = TIMEOUT_FLOOR + corrections.TLAST_EXTRA - 1
+TIED_WRITE_LAG = 3
 # sequence number of the extra correction behind the flush packet's answer
 EXTRA_SEQ = 0x8000
 
@@ -77,17 +83,17 @@ def decoder_beats(order, sent, seqs, answers, written=None):
     return beats
 
 
-def lay_out(geom, counts, answers, latency, type_gap, lowered=None):
+def lay_out(geom, counts, answers, latency, type_gap, lowered=None, anchor=("x", 0)):
     """Send cycles that agree with the decisions they lead to, the settled link and the cycle
     of a TIMEOUT write. lowered is (after, data): TIMEOUT written with data, taking effect after
-    cycles from the last beat of the first X window."""
+    cycles from the last beat of the window anchor."""
     kinds = geom.decoded()
     keys = [(t, k) for t in kinds for k in range(counts[t])]
     sent = {key: 0 for key in keys}
     for _ in range(100):
         order = sorted(keys, key=lambda key: (sent[key], kinds.index(key[0]), key[1]))
         seqs = {key: n + 1 for n, key in enumerate(order)}
-        written = None if lowered is None else sent[("x", 0)] + lowered[0]
+        written = None if lowered is None else sent[anchor] + lowered[0]
         timeout = Timeout(geom.timeout, [] if lowered is None else [(written, lowered[1])])
         link = settle([Sent(seqs[key], sent[key]) for key in order],
                       decoder_beats(order, sent, seqs, answers, written), timeout)
@@ -114,7 +120,7 @@ def lay_out(geom, counts, answers, latency, type_gap, lowered=None):
     raise ValueError("the timeline does not settle")
 
 
-def settled_fates(geom, counts, answers, lowered=None):
+def settled_fates(geom, counts, answers, lowered=None, anchor=("x", 0), host_delays=HOST_DELAYS):
     """Fate and loss offset of every window, the corrections drained and flags set, and the
     windows whose own correction was drained as unmatched, the same under every latency and gap.
     A window in flight at a TIMEOUT write and lost at a time-out from then on gets the offset
@@ -122,9 +128,9 @@ def settled_fates(geom, counts, answers, lowered=None):
     seen = None
     for latency in LATENCIES:
         for type_gap in TYPE_GAPS:
-            for host_delay in HOST_DELAYS if lowered else (0,):
+            for host_delay in host_delays if lowered else (0,):
                 shifted = None if lowered is None else (lowered[0] + host_delay, lowered[1])
-                order, sent, link, written = lay_out(geom, counts, answers, latency, type_gap, shifted)
+                order, sent, link, written = lay_out(geom, counts, answers, latency, type_gap, shifted, anchor)
                 fates = {}
                 for n, key in enumerate(order):
                     outcome = link.outcomes[n]
@@ -142,20 +148,20 @@ def settled_fates(geom, counts, answers, lowered=None):
     return seen
 
 
-def plan_from(rng, geom, counts, answers, choose, lowered=None):
+def plan_from(rng, geom, counts, answers, choose, lowered=None, **timing):
     """A decoder plan whose expected fates come from the settled timeline, with the settled
     fates, the count of unmatched corrections and the flags. A window whose correction comes
     after its loss has it counted in CNT_DRAINED with UNMATCHED. A window lost at a time-out gets
     the specification's bound on its commit packet, which is exact for a window alone in a
     one-type geometry. The bound holds only while TIMEOUT is not written, so a window lost after
     the write gets none."""
-    fates, drained, flags, unmatched = settled_fates(geom, counts, answers, lowered)
+    fates, drained, flags, unmatched = settled_fates(geom, counts, answers, lowered, **timing)
     kinds = geom.decoded()
     extras = {}
     for key, answer in answers.items():
         fate, offset = fates[key]
         extra = {"delay": answer["delay"], "expect": fate, "unmatched": key in unmatched}
-        for name in ("beats", "stall", "after"):
+        for name in ("beats", "stall", "after", "age"):
             if name in answer:
                 extra[name] = answer[name]
         if fate == "timeout" and not isinstance(offset, tuple):
@@ -341,34 +347,50 @@ def lowered_write(start):
                ["write", REG["TIMEOUT"], TIMEOUT_FLOOR]])
 
 
-def lowered_host(start, front, idle, lost):
+def tied_write(start):
+    """Host commands that enable with TIMEOUT raised and write it down so that the write takes
+    effect TIED_WRITE cycles after the last beat of the first Z window, the last of them being the
+    write. Nothing else runs on the register port in between, so the idle count alone sets the
+    cycle."""
+    return (wait_idle() + [["write", REG["IRQ_ENABLE"], IRQ_ALL]] + config_commands(start) + enable_commands()
+            + [["wait_syn", "z", 0], ["idle", TIED_WRITE - TIED_WRITE_LAG],
+               ["write", REG["TIMEOUT"], TIMEOUT_FLOOR]])
+
+
+def lowered_host(start, front, idle, lost, write_commands=lowered_write):
     """The write, then a read of the losses idle + 1 cycles after it, where the specification
     fixes them. CNT_LOST may move as late as the commit, so only CNT_TIMEOUT and the flag are
     read there."""
     timeout_flag = 1 << ERROR_BITS["TIMEOUT"]
-    cmds = lowered_write(start) + [["idle", idle],
-                                   ["read", REG["CNT_TIMEOUT"], lost, MASK32],
-                                   ["read", REG["ERROR"], timeout_flag, timeout_flag]]
+    cmds = write_commands(start) + [["idle", idle],
+                                    ["read", REG["CNT_TIMEOUT"], lost, MASK32],
+                                    ["read", REG["ERROR"], timeout_flag, timeout_flag]]
     return cmds + final_commands(front, IRQ_ALL)
 
 
-def lowered_case(name, purpose, seed, geom, rounds, answer_for, unmatched=0):
+def lowered_case(name, purpose, seed, geom, rounds, answer_for, unmatched=0, tied=False):
     """answer_for(type, index, write) gives each window's answer, where write is the index of
     the TIMEOUT write among the host commands. unmatched is the number of corrections the model
     must find drained as UNMATCHED. When a loss comes after the first read, the case is run again
-    after a reset with the read in the cycle after the last loss, so the two reads pin it."""
+    after a reset with the read in the cycle after the last loss, so the two reads pin it. A tied
+    case writes TIMEOUT at a fixed age of the first Z window and reads one cycle earlier."""
     rng = np.random.default_rng(seed)
     start = replace(geom, timeout=TIMEOUT_RAISED)
-    write = len(lowered_write(start)) - 1
+    write_commands = tied_write if tied else lowered_write
+    write = len(write_commands(start)) - 1
     counts = window_counts(geom, rounds)
     answers = {(t, k): answer_for(t, k, write) for t in geom.decoded() for k in range(counts[t])}
     case = Case(name, purpose, seed)
-    idle = LOWERED_READ
+    idle = LOWERED_READ - 1 if tied else LOWERED_READ
+    if tied:
+        lowered, timing = (TIED_WRITE, TIMEOUT_FLOOR), {"anchor": ("z", 0), "host_delays": (0,)}
+    else:
+        lowered, timing = (LOWER_IDLE, TIMEOUT_FLOOR), {}
     while True:
         plan, (fates, drained, flags) = plan_from(
             rng, start, counts, answers,
             lambda kind, index, window: (random_columns(rng, geom.z, 24), int(rng.integers(2))),
-            lowered=(LOWER_IDLE, TIMEOUT_FLOOR))
+            lowered=lowered, **timing)
         # the read after the write has its address taken idle + 1 cycles after the write at the
         # earliest, and a loss shows for a read taken in any later cycle
         losses = [offset[1] for fate, offset in fates.values() if isinstance(offset, tuple)]
@@ -377,7 +399,8 @@ def lowered_case(name, purpose, seed, geom, rounds, answer_for, unmatched=0):
         assert drained == unmatched and flags == sorted({"TIMEOUT"} | ({"UNMATCHED"} if unmatched else set()))
         lost = sum(1 for cycle in losses if cycle <= idle)
         reset = {"cycles": 4, "at": "host_done", "access": None} if case.data["segments"] else None
-        case.segment(geom, rounds, plan, lambda front: lowered_host(start, front, idle, lost), reset=reset,
+        case.segment(geom, rounds, plan, lambda front: lowered_host(start, front, idle, lost, write_commands),
+                     reset=reset,
                      gaps=[ROUND_GAP] * len(rounds))
         if lost == len(losses):
             break
@@ -611,10 +634,36 @@ def case_drain_write_next_cycle():
     return case
 
 
+def case_lowered_taken_at_limit():
+    seed = 2158
+    rng = np.random.default_rng(seed)
+    geom = lowered_geometry(rng, 1)
+    rounds = paced_rounds(rng, geom, 2, final=False)
+    age = TIED_WRITE + 1
+
+    def answer_for(t, k, write):
+        if t == "x":
+            return {"fate": "missing", "delay": 1}
+        return {"fate": "normal", "delay": 1, "after": [write, 1], "age": age}
+
+    case, fates = lowered_case("timeout_lowered_taken_at_limit", "TIMEOUT 5000 and RB_X = RB_Z = 1: the X window "
+                               "gets no correction, and TIMEOUT is written to 1200 so that the write takes effect "
+                               "1,223 cycles after the Z packet. The X window is lost as TIMEOUT in the next "
+                               "cycle, and the Z window's correction has its first beat accepted in that same "
+                               "cycle, exactly TIMEOUT + 24 cycles after the Z packet. The correction is taken "
+                               "and the Z window is lost as TIMEOUT in the cycle after that beat, with the rest "
+                               "drained without UNMATCHED or a count in CNT_DRAINED. A read of CNT_TIMEOUT taken "
+                               "two cycles after the write gives one, and after a reset the same traffic with "
+                               "the read a cycle later gives two.", seed, geom, rounds, answer_for, tied=True)
+    assert age == TIMEOUT_FLOOR + corrections.TLAST_EXTRA
+    assert fates == {("x", 0): ("timeout", ("write", 1)), ("z", 0): ("timeout", ("write", 2))}
+    return case
+
+
 def lowered_cases():
     return [case_lowered_two_windows(), case_lowered_one_window(), case_lowered_in_drain(), case_lowered_unanswered(),
-            case_lowered_younger_taken(), case_lowered_younger_late(), case_drain_write_cycle(),
-            case_drain_write_next_cycle()]
+            case_lowered_younger_taken(), case_lowered_younger_late(), case_lowered_taken_at_limit(),
+            case_drain_write_cycle(), case_drain_write_next_cycle()]
 
 
 def cut_cases():
