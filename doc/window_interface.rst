@@ -632,10 +632,10 @@ Requests that meet
 * The time-outs of both windows in flight in the same cycle, one without a correction and one whose
   correction has not ended: both are lost as TIMEOUT, and ``CNT_TIMEOUT`` counts two.
 * A correction's first beat for the younger of two waiting windows, accepted in the cycle in which a
-  lowered ``TIMEOUT`` loses the older one: the correction is taken, and if its window is past the
-  new ``TIMEOUT + 24`` it is lost as TIMEOUT two cycles after the first beat and the rest is
-  drained. A first beat for it one cycle later comes in the cycle its window is lost, so it matches
-  no window.
+  lowered ``TIMEOUT`` loses the older one: the correction is taken, and if its window is at least
+  ``TIMEOUT + 24`` cycles old at that beat, it is lost as TIMEOUT two cycles after the beat and the
+  rest is drained. A first beat for it one cycle later comes in the cycle its window is lost, so it
+  matches no window.
 * A correction of the wrong length with REJECTED set: only ``ERROR.MALFORMED`` is set.
 * A round's first beat and a commit that frees ring rows in the same cycle: the rows count as
   free from the next cycle.

@@ -339,8 +339,9 @@ Cases
    * - ``timeout_lowered_taken_at_limit``
      - as ``timeout_lowered_younger_taken``, with the write taking effect 1,223 cycles after the Z
        packet, so the Z correction's first beat comes exactly ``TIMEOUT + 24`` cycles after it
-       (the decoder model fails the case at any other age): Z lost one cycle after that beat,
-       ``CNT_TIMEOUT`` read two cycles after the write (1) and three cycles after it (2)
+       (the decoder model fails the case at any other age): Z lost two cycles after that beat,
+       ``CNT_TIMEOUT`` read two cycles after the write (1) and, after a reset, in the cycle after
+       the loss (2)
    * - ``drain_write_cycle``
      - a write puts the drain past its end, and the flush packet's answer starting in the cycle
        after it, the drain's last, is drained without a flag, while the extra correction right

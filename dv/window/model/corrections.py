@@ -14,8 +14,8 @@ so the limits above use the new value from the cycle after. Waiting windows alre
 limit are lost one per cycle, oldest first, from that cycle. A window held back that way takes a
 first beat up to the cycle before its own loss, which includes the cycle the older one is lost.
 A first beat in the cycle of its own loss matches no window. When the window taking a first beat
-is already past its tlast limit, it is lost two cycles after that beat, not in the next one, and
-the rest is drained from the beat in the loss cycle.
+is at least TIMEOUT + 24 cycles old, it is lost two cycles after that beat, and the rest is
+drained from the beat in the loss cycle.
 
 The post-reset drain is replayed only when the cycle of the flush packet's last beat is given. It
 takes every first beat up to the cycle whose age reaches TIMEOUT as it reads then, so a write that
@@ -113,7 +113,7 @@ def settle(windows, beats, timeout, flush=None):
     that has no correction runs its first-beat timer, so a younger one whose limit has passed
     is lost in the cycle it becomes the oldest, or in the cycle after the older one's time-out
     when both wait. A taken correction keeps its window's timer running until its tlast, and a
-    window taken past its tlast limit is lost two cycles after the first beat.
+    window taken at least TIMEOUT + 24 cycles old is lost two cycles after the first beat.
     """
     if not isinstance(timeout, Timeout):
         timeout = Timeout(timeout)
@@ -158,7 +158,7 @@ def settle(windows, beats, timeout, flush=None):
             candidates = []
             if store is not None and outcomes[store].fate is None:
                 taken = outcomes[store].taken
-                late = timeout.first_past(windows[store].last, TLAST_EXTRA + 1, taken) == taken
+                late = timeout.first_past(windows[store].last, TLAST_EXTRA, taken) == taken
                 limit = timeout.first_past(windows[store].last, TLAST_EXTRA + 1, taken + (2 if late else 1))
                 if limit <= tlast_until:
                     candidates.append((limit, "tlast", store))

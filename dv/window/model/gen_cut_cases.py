@@ -651,12 +651,12 @@ def case_lowered_taken_at_limit():
                                "1,223 cycles after the Z packet. The X window is lost as TIMEOUT in the next "
                                "cycle, and the Z window's correction has its first beat accepted in that same "
                                "cycle, exactly TIMEOUT + 24 cycles after the Z packet. The correction is taken "
-                               "and the Z window is lost as TIMEOUT in the cycle after that beat, with the rest "
+                               "and the Z window is lost as TIMEOUT two cycles after that beat, with the rest "
                                "drained without UNMATCHED or a count in CNT_DRAINED. A read of CNT_TIMEOUT taken "
                                "two cycles after the write gives one, and after a reset the same traffic with "
-                               "the read a cycle later gives two.", seed, geom, rounds, answer_for, tied=True)
+                               "the read in the cycle after the Z window's loss gives two.", seed, geom, rounds, answer_for, tied=True)
     assert age == TIMEOUT_FLOOR + corrections.TLAST_EXTRA
-    assert fates == {("x", 0): ("timeout", ("write", 1)), ("z", 0): ("timeout", ("write", 2))}
+    assert fates == {("x", 0): ("timeout", ("write", 1)), ("z", 0): ("timeout", ("write", 3))}
     return case
 
 

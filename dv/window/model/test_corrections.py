@@ -197,13 +197,13 @@ def test_younger_taken_past_the_limit_drains_from_the_loss_cycle():
     assert link.rest_beats == 1 and link.drained == 0 and link.flags == {"TIMEOUT"}
 
 
-def test_younger_taken_at_the_tlast_limit_is_lost_in_the_next_cycle():
-    # Z is exactly TIMEOUT + 24 old at its first beat, so it is not yet past the limit and the
-    # usual loss in cycle s + TIMEOUT + 25 applies
+def test_younger_taken_at_the_tlast_limit_is_lost_two_cycles_later():
+    # Z is exactly TIMEOUT + 24 old at its first beat, which counts as a take at the limit, so it
+    # is lost two cycles after the beat rather than in cycle s + TIMEOUT + 25
     windows = [Sent(1, 0), Sent(2, 1311 - T - 24)]
     link = settle(windows, correction(1311, 2), Timeout(5000, [(1310, T)]))
-    assert [o.cycle for o in link.outcomes] == [1311, 1312]
-    assert link.rest_beats == COR_BEATS - 1
+    assert [o.cycle for o in link.outcomes] == [1311, 1313]
+    assert link.rest_beats == COR_BEATS - 2
 
 
 def test_younger_first_beat_inside_the_tlast_limit_runs_to_it():
