@@ -66,7 +66,8 @@ cycle when it is past the new ``TIMEOUT + 24``. How long the host's write takes 
 own, so these cases are laid out with two host delays on top of the latencies and gaps. The commit
 bound above does not hold across a write, so the losses are checked instead by a read of
 ``CNT_TIMEOUT`` whose address is taken three cycles after the write, where the specification
-fixes them.
+fixes them. Where a loss comes later than that read, the case runs again after a reset with the
+read in the cycle after the loss, so the two reads pin the loss cycle.
 
 Where a case needs a correction on an exact cycle of the write, the decoder model ties the
 correction's start to the host command that makes the write (``after`` and ``flush_after`` in
