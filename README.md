@@ -74,18 +74,16 @@ bitwuzla, ccache, Python 3 with NumPy, galois and pytest are needed, and `.ci/ru
 pip provide and runs the same targets, with lint, elaboration and proofs first and two of
 them at a time, because each of their steps is a single process.
 
-The last `.ci/run`, on a fresh clone with an empty HOME, ran on this machine's eight cores
-beside a synthesis of the whole decoder and three layout runs, and passed in 1 h 16 min of wall
-time, with 322 passed, 0 failed and 12 mutant rows skipped as proved, waived or open. It covered
-lint, elaboration, the twelve proofs of the three blocks, the three suites (instrumented) with the
+The last `.ci/run`, on a fresh clone of the current main with an empty HOME, ran on this
+machine's eight cores with no other job and passed in 39 min of wall time for 148 CPU minutes,
+with 332 passed, 0 failed and 12 mutant rows skipped as proved, waived or open. It covered lint,
+elaboration, the twelve proofs of the three blocks, the three suites (instrumented) with the
 coverage report, and the three mutant tables (decoder 24 killed, 5 proved equivalent and m07
 waived; front end 28 killed and 2 proved equivalent; post-processor 26 killed, 2 proved
-equivalent, p14 waived and p23 open). It ran on the RTL before the post-processor's intake picked
-its head compares after the seq compares, a change of the same function after which the
-post-processor's suite passed again (58 passed, 0 failed, not instrumented). The run was not
-repeated with the cores limited to two. Before the post-processor joined, a two-core run took
-1 h 17 min for 149 CPU minutes, so a two-core run now needs about 100 minutes or more
-([doc/known_issues.rst](doc/known_issues.rst)). Note that the SymbiYosys time-outs count wall
+equivalent, p14 waived and p23 open). The run was not repeated with the cores limited to two.
+Before the post-processor joined, a two-core run took 1 h 17 min for 149 CPU minutes, so a
+two-core run now needs about 80 minutes or more ([doc/known_issues.rst](doc/known_issues.rst)).
+Note that the SymbiYosys time-outs count wall
 time, so a proof that gets too little of a loaded machine fails the target.
 
 `make synth` (full block), `make synth-unit UNIT=<unit>`, `make synth-window`, `make synth-lsd`,
@@ -104,7 +102,7 @@ measured it.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| top-level cases, unit testbenches and model tests | all pass | 138 passed, 0 failed in the last instrumented run (model tests, three unit testbenches, 76 cases on the default build and 58 on the minimal build, each soak case on one build) | `make test` |
+| top-level cases, unit testbenches and model tests | all pass | 139 passed, 0 failed in the last instrumented run (model tests, three unit testbenches, 77 cases on the default build and 58 on the minimal build, each soak case on one build) | `make test` |
 | hard decisions, corrections, status and export against the bit-exact model | match at every iteration | every pass start, finalized hard decision, correction, status beat and export beat of every case is compared | `make test` |
 | converged corrections satisfy He = s | always | checked by the testbench on every converged correction | `make test` |
 | corrections in order, one per syndrome, own sequence number | always | checked on every correction; proved at small size (order and completeness) | `make test`, `make formal` |
@@ -156,7 +154,7 @@ front end's gate-level check.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| syndrome and commit packets against the transaction-level model | match | 47 passed, 0 failed in the window runner, instrumented: the model's 144 tests, 43 cases on the 64-lane build, one on a 2-lane build and the two joined cases. Every packet of every case is compared, and every read of a status bit or counter where the specification fixes its value | `make test` |
+| syndrome and commit packets against the transaction-level model | match | 56 passed, 0 failed in the window runner, instrumented: the model's 170 tests, 52 cases on the 64-lane build, one on a 2-lane build and the two joined cases. Every packet of every case is compared, and every read of a status bit or counter where the specification fixes its value | `make test` |
 | front end joined to `cbp_top`, commits against the model with the decoder's bit-exact model in the loop | match, every correction within BUDGET, `s_cor_tready` never low | `joined_decoder` (10 memory experiments on the toric window codes at p = 1 %, 107 corrections, longest 950 cycles) and `joined_wr1` (an X window cut off at the deadline with an all-zero Z window behind it, 96-entry tables, longest correction 1,103 cycles) pass | `make test` |
 | line and branch coverage of the front end's shipped RTL | 90 % each, every cover point hit | lines 99.1 % (764 of 771), branches 99.1 % (340 of 343), 55 of 55 cover points, two state-machine default arms excluded | `make coverage` |
 | antecedents of the front end's checkers, a cover next to every implication | every cover hit or waived with its reason | 113 of 116 hit, 3 waived (unreachable), 0 never hit, 0 implications without a cover, over 125 assertions with 103 implications | `make coverage` |
