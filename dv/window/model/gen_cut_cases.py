@@ -414,11 +414,16 @@ def lowered_geometry(rng, rb_z):
     return geom
 
 
-def case_lowered_two_windows():
-    seed = 2150
+def two_window_start(seed):
+    """The geometry and the two rounds of a case with one X and one Z window in flight."""
     rng = np.random.default_rng(seed)
     geom = lowered_geometry(rng, 1)
-    rounds = paced_rounds(rng, geom, 2, final=False)
+    return geom, paced_rounds(rng, geom, 2, final=False)
+
+
+def case_lowered_two_windows():
+    seed = 2150
+    geom, rounds = two_window_start(seed)
 
     def answer_for(t, k, write):
         if t == "z":
@@ -489,9 +494,7 @@ def case_lowered_in_drain():
 
 def case_lowered_unanswered():
     seed = 2153
-    rng = np.random.default_rng(seed)
-    geom = lowered_geometry(rng, 1)
-    rounds = paced_rounds(rng, geom, 2, final=False)
+    geom, rounds = two_window_start(seed)
 
     def answer_for(t, k, write):
         return {"fate": "missing", "delay": 1}
@@ -517,9 +520,7 @@ def younger_answer(plus):
 
 def case_lowered_younger_taken():
     seed = 2154
-    rng = np.random.default_rng(seed)
-    geom = lowered_geometry(rng, 1)
-    rounds = paced_rounds(rng, geom, 2, final=False)
+    geom, rounds = two_window_start(seed)
     case, fates = lowered_case("timeout_lowered_younger_taken", "TIMEOUT 5000 and RB_X = RB_Z = 1: the X window "
                                "gets no correction, TIMEOUT is written to 1200 about 1,300 cycles after the X "
                                "packet, so the X window is lost as TIMEOUT in the cycle after the write takes "
@@ -535,9 +536,7 @@ def case_lowered_younger_taken():
 
 def case_lowered_younger_late():
     seed = 2157
-    rng = np.random.default_rng(seed)
-    geom = lowered_geometry(rng, 1)
-    rounds = paced_rounds(rng, geom, 2, final=False)
+    geom, rounds = two_window_start(seed)
     case, fates = lowered_case("timeout_lowered_younger_late", "As timeout_lowered_younger_taken, but the Z "
                                "correction's first beat is accepted one cycle later, two cycles after the write "
                                "takes effect. The Z window is held back by the X loss and lost as TIMEOUT in that "
@@ -636,9 +635,7 @@ def case_drain_write_next_cycle():
 
 def case_lowered_taken_at_limit():
     seed = 2158
-    rng = np.random.default_rng(seed)
-    geom = lowered_geometry(rng, 1)
-    rounds = paced_rounds(rng, geom, 2, final=False)
+    geom, rounds = two_window_start(seed)
     age = TIED_WRITE + 1
 
     def answer_for(t, k, write):
